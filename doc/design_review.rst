@@ -1,0 +1,199 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan. Each finding below is a concrete case that
+failed when worked through the plan. The plan was changed as stated, and the
+interface specification gives the resulting rules. A later review of the
+protocol rules added since then follows in the second table.
+
+Review of the architecture
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Teardown or reclaim frees a TTT entry that the ULP still holds. The
+       entry is reallocated to another connection, and the ULP's late answer
+       acknowledges a PSN of the new owner.
+     - High
+     - Each delivery carries the TTT index and an allocation tag that
+       changes on every allocation. An answer whose tag differs is dropped
+       and counted.
+     - planned: test_teardown_stale_answer
+   * - 2
+     - A resync overtakes the ULP's answer to the delayed original. The ULP
+       then answers RNR, so the entry is NACKED with no initiator left to
+       retry it. Ordered delivery stops and the entry leaks.
+     - High
+     - A resync for an entry still with the ULP marks it CLOSED, and the
+       answer then frees it with no NACK and no effect on delivery order. A
+       resync for a NACKED entry unlinks it from the doubly linked NACK
+       list.
+     - planned: test_resync_overtakes_answer, make model
+   * - 3
+     - A reset in mid-traffic leaves armed timers, wheel links and
+       scheduler membership in RAM. After a new set-up a wake is ignored and
+       a timer is never reached, so the transaction hangs.
+     - High
+     - An init sweep after reset clears every RAM that holds control state,
+       and every port stays not ready until it ends.
+     - planned: test_reset_mid_traffic, test_random_initial_state
+   * - 4
+     - Pull data is received and completed, every ACK for it is lost, and
+       the target resyncs the PSN after the ITT entry was reused. The resync
+       completes the new pull with retry exhausted.
+     - High
+     - A pull-data resync completes a pull only if its PSN was not yet
+       received and its RSN matches the entry. Otherwise it is only
+       acknowledged.
+     - planned: test_pull_data_resync_after_reuse
+   * - 5
+     - A paced connection waits in a calendar slot and then owes an ACK.
+       The wake is ignored for up to 32.8 µs, the peer probes and cuts its
+       rate, and both ends slow down in turn.
+     - High
+     - ACKs, NACKs and NACK queries have their own scheduler membership and
+       list, and an ACK event leaves the data membership alone.
+     - planned: test_paced_ack_delay
+   * - 6
+     - A pull on an otherwise idle connection fails only on the descriptor
+       reserve. The connection is dropped from the scheduler and nothing
+       wakes it again.
+     - High
+     - Each class has a pool-wait list, and freed entries move its waiters
+       back to the ready list.
+     - planned: test_descriptor_pool_wait
+   * - 7
+     - An unordered pull completes on arrival and its ITT entry is unlinked
+       from the middle of the singly linked RSN list, or a queue append
+       overwrites the only link. The list then runs into another
+       connection's entries.
+     - High
+     - The ITT entry has separate RSN-list and queue links. An unordered
+       pull completion only marks the entry, and the entry is freed when the
+       completion walk reaches it at the head.
+     - planned: test_unordered_mixed_completion
+   * - 8
+     - An RNR retry is lost after its descriptor was freed by the received
+       bit of the first copy. Nothing is armed, and the transaction waits
+       for reclaim. An ordered retry dropped behind the held tail ends the
+       same way.
+     - High
+     - A retry or resync counts as delivered only when acknowledged, or
+       when a new NACK names it. The retransmit timer is armed for the
+       lost-NACK timeout while the peer's acknowledged base trails its
+       received base.
+     - planned: test_rnr_retry_lost, test_rnr_nack_lost_twice
+   * - 9
+     - The window-change path through the rate-update engine and the
+       context store, behind the two walks of the same ACK, takes 43 to 53
+       cycles against the 40-cycle target.
+     - High
+     - The engine writes the scheduler's rate table directly, and the two
+       walks run under one acquire. The budget is 37 cycles for the
+       congestion window and 30 for the window.
+     - planned: test_ack_to_decision_latency
+   * - 10
+     - Slot rounding and a 30 ns pipeline leave 2 ns for a second connection
+       in the same calendar slot, so about 7 % of packets leave more than
+       64 ns late at 90 Mpps.
+     - High
+     - Each slot is spliced 40 ns early, and paced headers wait in a
+       16-entry release buffer until their pacing time.
+     - planned: test_pacing_p99
+   * - 11
+     - Level 0 of the timer wheel spans one level-1 slot, so a level-1 slot
+       holding 675 reclaim timers cascades just in time and delays due
+       timers by about 3.4 µs.
+     - High
+     - Level 0 has 512 slots. Cascades run in the background during the
+       8.192 µs before their range, below level-0 fires, and the timer
+       links and state are in separate RAMs for one step per cycle.
+     - planned: test_timer_wheel_clustered
+   * - 12
+     - A context is at least 1,206 bits, and 32 cache lines in flops need
+       about 90,000 cells, which does not fit the layout at 256 connections.
+     - High
+     - The context is budgeted at about 1,300 bits, and cache line data is
+       held in register-file macros by segment, with only tags and control
+       state in flops.
+     - planned: make synth cell report, make pnr at 256 connections
+   * - 13
+     - The TTT entry needs about 192 bits and the ITT entry about 176 bits,
+       not the 128 assumed, and the ITT entry lacked its second link.
+     - Medium
+     - The pool sizes, SRAM budget and ITT links were corrected.
+     - planned: make synth memory report
+
+Review of the protocol additions
+--------------------------------
+
+Each case below was worked through the rules as they stood and held, so each
+needed a fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 6 8 30 20
+
+   * - No.
+     - Failing case
+     - Held
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A late duplicate of an RNR NACK reaches the initiator after the
+       retry was sent. It is taken as a new RNR and frees or requeues an ITT
+       entry that is still on the RNR queue.
+     - Yes
+     - High
+     - Every push copy carries an attempt number that the RNR NACK echoes.
+       The initiator ignores a NACK for any attempt but the current one, and
+       the target accepts a retry only for the NACKed attempt plus one.
+     - planned: test_rnr_nack_duplicate, make model
+   * - 2
+     - A retry or resync arrives for a PSN already received, and the target
+       has no way to find its TTT entry short of searching a RAM.
+     - Yes
+     - High
+     - The target keeps a PSN map in SRAM from connection, window and PSN
+       to TTT index, written at allocation (about 4.3 Mbit at 2,048
+       connections).
+     - planned: test_rnr_retry_and_resync_lookup, make synth memory report
+   * - 3
+     - The ULP posts pulls faster than the full request window drains. The
+       queued pulls take every ITT entry and the request stream stalls
+       pushes.
+     - Yes
+     - High
+     - The ITT pool keeps a reserve for pushes. The ULP holds pull credits
+       and gets one back for each pull entry freed.
+     - planned: test_pull_flood_push_progress
+   * - 4
+     - The target accepts an RNR retry but its ULP is slow to answer. The
+       retry is not acknowledged, so the initiator resends it to the limit
+       and reports retry exhausted for a request the target is processing.
+     - Yes
+     - High
+     - The target reports each accepted retry in its next ACK, which frees
+       the retry's descriptor. Later losses are covered by the NACK query,
+       which is answered with ``NK_NONE_PENDING`` while no NACK is pending.
+     - planned: test_slow_ulp_rnr_retry
+   * - 5
+     - On an ordered connection a packet lost behind an RNR'd request is
+       resent, dropped behind the held tail on every copy, and runs out of
+       retries before the RNR clears.
+     - Yes
+     - High
+     - The refused copy is answered with an order-wait NACK, which resets
+       its retransmit count and delays the next resend without a rate cut.
+       A refused resync is handled the same way.
+     - planned: test_ordered_loss_behind_rnr

@@ -1,0 +1,18 @@
+Isonzo-RDMA documentation
+=========================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Document
+     - Contents
+   * - `Interface specification <interface.rst>`_
+     - Ports, packet formats, protocol rules, registers, reset and the
+       figures that tests measure
+   * - `Microarchitecture <microarchitecture.rst>`_
+     - How the units divide the work and talk to each other
+   * - `Rate-update engine <rate_update.rst>`_
+     - Congestion control arithmetic and its parameters
+   * - `Design review <design_review.rst>`_
+     - Faults found in review, their fixes and the tests that cover them

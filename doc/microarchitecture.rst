@@ -1,0 +1,292 @@
+Microarchitecture
+=================
+
+This guide describes how the units of ``isz_transport`` divide the work and
+how they talk to each other. The behaviour seen at the ports is specified in
+the interface specification. Types and widths are those of ``isz_pkg``.
+
+Block structure
+---------------
+
+.. code-block:: text
+
+    ULP req/rsp ──► isz_txn ──────────── wake ───────────► isz_tx_sched ──► TX AXIS
+    ULP dlv/cpl ◄──┘   │  ▲ completion walk      ▲ rate      │    ▲
+                       │  └───────── isz_loss    │ results   │    │ wake
+    RX AXIS ──► isz_rx_proc ──follow-up──┘  ▲    isz_rue ◄── rx_proc events
+                       │                    │       │
+                       ▼                    │   isz_rate_port
+              isz_ctx_store (6 ports) ◄─────┴───────┘ ◄── isz_regs ◄── AXI4-Lite
+              isz_pool x3 (descriptor, ITT, TTT)      isz_timer_wheel
+
+Every unit that works on a connection acquires it on its own port of the
+context store and holds the lock until it releases. While it holds the lock
+it may read and write pool entries of that connection, push to output
+FIFOs, and request timers. It never waits on an external stream while it
+holds a lock, so it reserves every output slot it may need before it
+acquires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - ctx port
+     - events it handles
+   * - ``isz_rx_proc``
+     - rx
+     - every received header
+   * - ``isz_tx_sched``
+     - tx
+     - data and ACK transmit events
+   * - ``isz_loss``
+     - timer
+     - ACK follow-up walks, retransmit timer fires
+   * - ``isz_rate_port``
+     - rate
+     - rate-update results, retriggers
+   * - ``isz_txn``
+     - ulp
+     - ULP requests and answers, held-list walks, RNR and reclaim timer fires
+   * - ``isz_regs``
+     - cfg
+     - connection commands
+
+Shared rules
+------------
+
+Reservation before acquire
+   A client counts the free slots of every FIFO it may push to while it
+   holds a lock, less the slots it has already promised to events in its
+   own pipeline, and acquires only when the event can finish. A packet that
+   ``isz_rx_proc`` cannot reserve for is dropped and counted.
+
+Credit streams
+   Where one unit pushes into another unit's FIFO without a ready signal,
+   the pusher starts with the number of credits given at the port
+   (parameter ``CREDITS``, default 16) and gets one back on each
+   ``*_credit`` pulse.
+
+Pool writes before release
+   A pool write accepted in cycle *t* is seen by every read accepted in
+   cycle *t* or later. A client releases a lock only after every pool write
+   it made under that lock has been accepted, so the next holder reads the
+   new values.
+
+Lists
+   Lists run through pool entries, with head, tail and valid in the
+   context (``list_t``). Appending writes the link group of the old tail
+   and the context. Popping reads the head entry for its link. No unit
+   walks more than 8 entries under one lock. A walk that has more to do
+   re-queues its own event.
+
+Pools
+-----
+
+``isz_pool`` holds one pool: a free-list FIFO (``isz_freelist``) and the
+entry RAMs, one ``isz_ram_1r1w`` per field group, so that one group is
+written without reading the others. The group widths are ``DESC_GW``,
+``ITT_GW`` and ``TTT_GW`` in the package, lowest group at the least
+significant end of the entry struct.
+
+.. code-block:: systemverilog
+
+    module isz_pool #(
+      parameter type T = logic [7:0],
+      parameter int DEPTH = 8192,
+      parameter int NGROUP = 3,
+      parameter int GROUP_W[isz_pkg::POOL_GROUPS_MAX] = '{default: 0},
+      parameter int NPORT = 2,
+      parameter int NFREE = 1
+    ) (
+      input  logic clk,
+      input  logic rst_n,
+      output logic init_done,
+      output logic alloc_valid,
+      input  logic alloc_ready,
+      output isz_pkg::pidx_t alloc_idx,
+      input  logic [NFREE-1:0] free_valid,
+      output logic [NFREE-1:0] free_ready,
+      input  isz_pkg::pidx_t [NFREE-1:0] free_idx,
+      output logic [isz_pkg::POOL_W:0] level,
+      input  logic [NPORT-1:0] req_valid,
+      output logic [NPORT-1:0] req_ready,
+      input  logic [NPORT-1:0] req_write,
+      input  isz_pkg::pidx_t [NPORT-1:0] req_idx,
+      input  logic [NPORT-1:0][NGROUP-1:0] req_mask,
+      input  T [NPORT-1:0] req_wdata,
+      output logic [NPORT-1:0] rsp_valid,
+      output T [NPORT-1:0] rsp_rdata
+    );
+
+A read returns the whole entry exactly two cycles after it is accepted. One
+read and one write are accepted per cycle over all ports, each by its own
+round-robin arbiter. A write changes only the groups in its mask.
+
+=========  ======================================  =====================
+pool       access ports                            free ports
+=========  ======================================  =====================
+desc       0 tx_sched, 1 loss                      0 loss
+ITT        0 txn, 1 txn walk, 2 tx_sched,          0 txn walk
+           3 rx_proc, 4 loss
+TTT        0 rx_proc, 1 txn, 2 tx_sched, 3 loss    0 txn, 1 loss
+=========  ======================================  =====================
+
+Only ``isz_tx_sched`` allocates descriptors, only ``isz_txn`` allocates ITT
+entries and only ``isz_rx_proc`` allocates TTT entries. The TTT allocation
+tag is the low byte of a counter in ``isz_rx_proc`` that counts every TTT
+allocation. A freed TTT entry is written ``TTT_FREE`` in its dynamic group
+by the unit that frees it, so a late ULP answer finds it free.
+
+Unit ports
+----------
+
+Every unit has ``clk``, ``rst_n``, ``now`` (``time_t``), ``params``
+(``params_t``) and ``init_done`` (input, high once every RAM of the block
+has been swept). A unit with its own RAMs also drives its own
+``<unit>_init_done`` output, and the top combines them.
+
+Context port of a client (signals of one port of ``isz_ctx_store``)::
+
+    output logic acq_valid, input logic acq_ready, output conn_t acq_conn,
+    input logic gnt_valid, input conn_t gnt_conn, input ctx_t gnt_ctx,
+    output logic rel_valid, output conn_t rel_conn,
+    output seg_mask_t rel_mask, output ctx_t rel_ctx
+
+Pool access port of a client::
+
+    output logic <p>_req_valid, input logic <p>_req_ready,
+    output logic <p>_req_write, output pidx_t <p>_req_idx,
+    output logic [<P>_GROUPS-1:0] <p>_req_mask, output <p>_t <p>_req_wdata,
+    input logic <p>_rsp_valid, input <p>_t <p>_rsp_rdata
+
+with ``<p>`` one of ``desc``, ``itt``, ``ttt``. Allocation is
+``<p>_alloc_valid``, ``<p>_alloc_ready``, ``<p>_alloc_idx`` and
+``<p>_level``. Freeing is ``<p>_free_valid``, ``<p>_free_ready``,
+``<p>_free_idx``.
+
+Timer requests and fires::
+
+    output logic arm_valid, input logic arm_ready, output arm_t arm
+    input logic fire_valid, output logic fire_ready, input conn_t fire_conn
+
+The top arbitrates the arm requests of ``isz_rx_proc`` (``TK_ACK``),
+``isz_loss`` (``TK_RETX``) and ``isz_txn`` (``TK_RNR``, ``TK_RECLAIM``) into
+the wheel, and routes each fire by its kind: ``TK_RETX`` to ``isz_loss``,
+``TK_RNR`` and ``TK_RECLAIM`` to ``isz_txn`` (``fire_kind`` added there),
+``TK_ACK`` straight to the ACK wake input of the scheduler. A unit that
+arms under a lock reserves a slot of its arm FIFO first.
+
+Wake inputs of the scheduler, one per source (0 rx_proc, 1 txn, 2 loss,
+3 ACK timer)::
+
+    input logic [3:0] wake_valid, output logic [3:0] wake_ready,
+    input wake_t [3:0] wake
+
+Counters and error-queue entries::
+
+    output cnt_evt_t cnt            // pulses, each counter has one source unit
+    output logic errq_valid, output errq_entry_t errq   // always accepted
+
+Events between units
+--------------------
+
+=====================  =============  ====================================
+from → to              kind           contents
+=====================  =============  ====================================
+rx_proc → txn          credit stream  delivery (``dlv_t``), ``rxd_*``
+rx_proc → txn          credit stream  completion (``cpl_t``), ``rxc_*``
+rx_proc → txn          valid/ready    held-list walk request (conn)
+rx_proc → loss         valid/ready    ACK follow-up (conn)
+rx_proc → rue          valid/ready    rate event (``rue_evt_t``)
+rate_port → rue        valid/ready    retriggered rate event
+rue → tx_sched         valid          result (``rue_res_t``) to rate table
+rue → rate_port        valid          result, written to the CC segment
+loss → txn             req/rsp        completion walk (conn, context)
+any → tx_sched         valid/ready    wake (``wake_t``)
+=====================  =============  ====================================
+
+The completion walk is a service of ``isz_txn`` that ``isz_loss`` calls
+while it holds the follow-up lock, so the descriptor walk and the
+completion walk of one ACK run under one acquire::
+
+    // in isz_loss (outputs) and isz_txn (inputs)
+    cw_req_valid, cw_req_ready, cw_req_conn, cw_req_ctx (ctx_t)
+    cw_rsp_valid, cw_rsp_txn (ctx_txn_t), cw_rsp_more
+
+``cw_rsp_more`` says that the walk stopped at its step limit or for lack of
+completion FIFO space, and ``isz_loss`` then queues another follow-up for
+the connection.
+
+Event processing
+----------------
+
+ULP request (``isz_txn``)
+   Reserve a completion slot and a wake slot, pop an ITT entry (a pull only
+   while the ITT level is above ``itt_push_reserve``), acquire. If the
+   connection is not ACTIVE, complete at once with ``ST_NOT_ACTIVE`` and
+   free the entry. Otherwise take the RSN from ``next_rsn``, write the
+   entry (``ITT_QUEUED``), append it to the ITT list (``rsn_next``) and to
+   the push or pull queue (``q_next``), release the TXN segment and wake the
+   scheduler.
+
+Transmit event (``isz_tx_sched``)
+   The ACK list is served first. An ACK event sends, in this order, an
+   owed out-of-window, order-wait or none-pending NACK, the NACK at the
+   NACK cursor (then advances the cursor), or a BACK/EACK built from the
+   RWIN and RCV segments at that moment. It clears ``ack_owed`` and
+   ``unacked`` and stays on the ACK list while more is owed. A data event
+   tries, in this order: the head of the retransmit list, pull data (head
+   of ``pull_data_q``), the RNR and resync queue (``rnr_q`` head when due),
+   a pull request (request window, descriptor reserve) and push data (data
+   window and cwnd). Pull data and push data need the data window and
+   cwnd, a pull request needs only the request window, so a full request
+   window never stalls data. A sent packet gets a descriptor appended to
+   the send-order list, its T1 is the low 32 bits of ``now``, and the
+   retransmit timer is armed if the list was empty. Outcomes are sent
+   (re-queue, or to the calendar when paced), nothing to send (drop),
+   window or cwnd blocked (set ``tx_blocked`` and drop) and pool blocked
+   (pool-wait list of the class).
+
+Received header (``isz_rx_proc``)
+   Data and pull requests are checked against the window, duplicates are
+   re-acknowledged, and new arrivals set the received bit, allocate a TTT
+   entry (appended to the TTT list, its index written to the PSN map at
+   ``(conn, window, psn mod window)``) and are delivered, held, or dropped
+   by the ordered-delivery rule. Pull data checks the ITT entry (connection,
+   RSN, state) and marks it received. An unordered pull completes at once.
+   ACKs update the PEER segment, the RACK time and RTT, clear
+   ``tx_blocked`` and wake the scheduler, send one rate event and queue one
+   follow-up. NACKs act on the ITT entry whose index, RSN and attempt they
+   echo.
+
+ACK follow-up (``isz_loss``)
+   Walk the send-order list from its head: free every descriptor the peer
+   reports received (acknowledged for a retry or resync, or matched by the
+   retry report), move a lost one to the retransmit list, and stop at the
+   first one that is neither, arming the retransmit timer for the moment it
+   becomes lost. Then call the completion walk and release.
+
+Completion walk (``isz_txn``)
+   From the ITT list head, complete a push whose PSN the peer
+   acknowledged, a pull whose data arrived, and any entry in
+   ``ITT_COMPLETE``. Report each one that was not already reported
+   (``ITT_REPORTED``), free it, and return a pull credit for a pull.
+
+ULP answer (``isz_txn``)
+   Read the TTT entry named by the answer, drop it if its tag differs or it
+   is free, acquire its connection, read it again, and apply the answer.
+   Push success sets the acknowledged bit and owes an ACK. Push RNR and CIE
+   put the entry on the NACK list and owe the NACK. Pull success and pull
+   CIE queue pull data. Pull RNR puts the entry on the target RNR queue and
+   arms the RNR timer. A CLOSED entry is freed with no other effect.
+
+Rate result (``isz_rate_port``)
+   The rate table in the scheduler is written directly by the engine. The
+   rate port acquires the connection, writes the CC segment if the
+   generation still matches, clears ``pending``, and on ``retrigger`` sends
+   one more event from the stored sample.
+
+Connection command (``isz_regs``)
+   Set-up writes CTL (state ACTIVE, ordered flag, peer, generation plus
+   one) and CC, and clears every other segment. Read returns the CTL
+   segment and the sender and receiver bases.
