@@ -1,0 +1,69 @@
+"""Verilator build and cocotb run shared by every testbench."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.check_results import get_results
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD = ROOT / "build"
+
+WARN_OFF = [
+    "-Wno-fatal",
+    "-Wno-WIDTHTRUNC",
+    "-Wno-WIDTHEXPAND",
+    "-Wno-UNUSEDSIGNAL",
+    "-Wno-UNUSEDPARAM",
+]
+
+
+def read_filelist(name):
+    """Return the sources of an rtl/ file list, relative paths resolved from rtl/."""
+    path = ROOT / "rtl" / name
+    sources = []
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            sources += read_filelist(line[3:].strip())
+        elif not line.startswith("+"):
+            sources.append(str((path.parent / line).resolve()))
+    return sources
+
+
+def run(toplevel, test_module, sources, build_name, parameters=None, testcase=None,
+        test_dir=None, defines=None, extra_build_args=None, seed=None, extra_env=None):
+    """Build `toplevel` with Verilator (assertions on) and run the cocotb tests in `test_module`."""
+    build_dir = BUILD / build_name
+    runner = get_runner("verilator")
+    build_args = ["--assert", "--timing", "-O2", "--x-assign", "unique", "--x-initial", "unique"]
+    build_args += WARN_OFF
+    if extra_build_args:
+        build_args += list(extra_build_args)
+    runner.build(
+        sources=[str(s) for s in sources],
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        parameters=parameters or {},
+        defines=defines or {},
+        build_args=build_args,
+        timescale=("1ns", "1ps"),
+        always=False,
+    )
+    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(Path(test_dir or ".").resolve())])}
+    if extra_env:
+        env.update(extra_env)
+    results = runner.test(
+        hdl_toplevel=toplevel,
+        test_module=test_module,
+        testcase=testcase,
+        build_dir=build_dir,
+        test_dir=test_dir,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2"],
+        extra_env=env,
+    )
+    _, failed = get_results(results)
+    assert failed == 0, f"{failed} cocotb test(s) failed in {test_module}"

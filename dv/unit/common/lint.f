@@ -1,0 +1,2 @@
+-F ../../../rtl/common.f
+tb_common_lint.sv

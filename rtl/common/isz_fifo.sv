@@ -1,0 +1,93 @@
+// Flop FIFO
+
+module isz_fifo #(
+    parameter type T = logic [7:0],
+    parameter int DEPTH = 4,
+    localparam int PTR_W = DEPTH > 1 ? $clog2(DEPTH) : 1,
+    localparam int LEVEL_W = $clog2(DEPTH + 1)
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               s_valid,
+    output logic               s_ready,
+    input  T                   s_data,
+    output logic               m_valid,
+    input  logic               m_ready,
+    output T                   m_data,
+    output logic [LEVEL_W-1:0] level
+);
+
+  localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
+  localparam logic [LEVEL_W-1:0] FULL = LEVEL_W'(DEPTH);
+
+  T                   entries    [DEPTH];
+  logic [  PTR_W-1:0] write_ptr;
+  logic [  PTR_W-1:0] read_ptr;
+  logic               push;
+  logic               pop;
+  logic [LEVEL_W-1:0] level_next;
+
+  assign push = s_valid && s_ready;
+  assign pop  = m_valid && m_ready;
+
+  // Update occupancy
+  always_comb begin
+    level_next = level;
+    if (push && !pop) level_next = level + 1'b1;
+    if (pop && !push) level_next = level - 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level   <= '0;
+      s_ready <= 1'b0;
+      m_valid <= 1'b0;
+    end else begin
+      level   <= level_next;
+      s_ready <= level_next != FULL;
+      m_valid <= level_next != '0;
+    end
+  end
+
+  // Advance pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr  <= '0;
+    end else begin
+      if (push) write_ptr <= write_ptr == LAST ? '0 : write_ptr + 1'b1;
+      if (pop) read_ptr <= read_ptr == LAST ? '0 : read_ptr + 1'b1;
+    end
+  end
+
+  // Store data
+  always_ff @(posedge clk) begin
+    if (push) entries[write_ptr] <= s_data;
+  end
+
+  assign m_data = entries[read_ptr];
+
+`ifndef SYNTHESIS
+  a_ready_when_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ready |-> level != FULL);
+
+  // s_ready stays low for the first cycle after reset
+  a_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && level != FULL |-> s_ready);
+
+  a_valid_matches_level :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid == (level != '0));
+
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> level != FULL);
+
+  a_no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> level != '0);
+
+  a_output_held :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
+      m_data
+  ));
+`endif
+
+endmodule
