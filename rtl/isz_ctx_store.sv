@@ -1,0 +1,296 @@
+// Context store
+
+module isz_ctx_store #(
+    parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
+    parameter int MAX_HELD = 4
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    output logic                                            init_done,
+    input  logic               [isz_pkg::NUM_CTX_PORTS-1:0] acq_valid,
+    output logic               [isz_pkg::NUM_CTX_PORTS-1:0] acq_ready,
+    input  isz_pkg::conn_t     [isz_pkg::NUM_CTX_PORTS-1:0] acq_conn,
+    output logic               [isz_pkg::NUM_CTX_PORTS-1:0] gnt_valid,
+    output isz_pkg::conn_t     [isz_pkg::NUM_CTX_PORTS-1:0] gnt_conn,
+    output isz_pkg::ctx_t      [isz_pkg::NUM_CTX_PORTS-1:0] gnt_ctx,
+    input  logic               [isz_pkg::NUM_CTX_PORTS-1:0] rel_valid,
+    input  isz_pkg::conn_t     [isz_pkg::NUM_CTX_PORTS-1:0] rel_conn,
+    input  isz_pkg::seg_mask_t [isz_pkg::NUM_CTX_PORTS-1:0] rel_mask,
+    input  isz_pkg::ctx_t      [isz_pkg::NUM_CTX_PORTS-1:0] rel_ctx
+);
+
+  localparam int PORTS = isz_pkg::NUM_CTX_PORTS;
+  localparam int SLICES = CFG.ctx_slices;
+  localparam int SLICE_W = $clog2(SLICES);
+  localparam int LINE_W = $clog2(CFG.cache_lines);
+  localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1;
+  localparam int ROWS = CFG.conns / (CFG.ctx_slices * CFG.ctx_banks);
+  localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
+
+  typedef logic [SLICE_W-1:0] slice_t;
+
+  logic               [ ROW_W-1:0]             init_row;
+
+  // Port side
+  logic               [ PORTS-1:0]             admit_valid;
+  isz_pkg::conn_t     [ PORTS-1:0]             admit_conn;
+  logic               [ PORTS-1:0][SLOT_W-1:0] admit_slot;
+  logic               [ PORTS-1:0]             admit_take;
+  logic               [ PORTS-1:0][LINE_W-1:0] admit_line;
+  logic               [ PORTS-1:0]             grant_valid;
+  isz_pkg::conn_t     [ PORTS-1:0]             grant_conn;
+  logic               [ PORTS-1:0][SLOT_W-1:0] grant_slot;
+  logic               [ PORTS-1:0][LINE_W-1:0] grant_line;
+  logic               [ PORTS-1:0]             grant_take;
+  logic               [ PORTS-1:0]             drain_valid;
+  isz_pkg::conn_t     [ PORTS-1:0]             drain_conn;
+  logic               [ PORTS-1:0][SLOT_W-1:0] drain_slot;
+  logic               [ PORTS-1:0][LINE_W-1:0] drain_line;
+  isz_pkg::seg_mask_t [ PORTS-1:0]             drain_mask;
+  logic               [ PORTS-1:0]             drain_take;
+  isz_pkg::ctx_t      [ PORTS-1:0]             release_data;
+
+  // Slice side
+  logic               [SLICES-1:0][ PORTS-1:0] admit_here;
+  logic               [SLICES-1:0][ PORTS-1:0] grant_here;
+  logic               [SLICES-1:0][ PORTS-1:0] drain_here;
+  logic               [SLICES-1:0][ PORTS-1:0] slice_admit_take;
+  logic               [SLICES-1:0][LINE_W-1:0] slice_admit_line;
+  logic               [SLICES-1:0][ PORTS-1:0] slice_grant_read;
+  logic               [SLICES-1:0][ PORTS-1:0] slice_grant_fill;
+  logic               [SLICES-1:0][ PORTS-1:0] slice_drain_take;
+  isz_pkg::ctx_t      [SLICES-1:0]             slice_read_data;
+  isz_pkg::ctx_t      [SLICES-1:0]             slice_fill_data;
+
+  // Grant output selects
+  slice_t             [ PORTS-1:0]             gnt_slice;
+  logic               [ PORTS-1:0]             gnt_from_fill;
+
+  // Sweep every bank row to zero after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_row  <= '0;
+      init_done <= 1'b0;
+    end else if (!init_done) begin
+      init_row <= init_row + 1'b1;
+      if (init_row == ROW_W'(ROWS - 1)) init_done <= 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    isz_ctx_port #(
+        .CFG     (CFG),
+        .MAX_HELD(MAX_HELD)
+    ) u_port (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .init_done   (init_done),
+        .acq_valid   (acq_valid[p]),
+        .acq_ready   (acq_ready[p]),
+        .acq_conn    (acq_conn[p]),
+        .rel_valid   (rel_valid[p]),
+        .rel_conn    (rel_conn[p]),
+        .rel_mask    (rel_mask[p]),
+        .rel_ctx     (rel_ctx[p]),
+        .admit_valid (admit_valid[p]),
+        .admit_conn  (admit_conn[p]),
+        .admit_slot  (admit_slot[p]),
+        .admit_take  (admit_take[p]),
+        .admit_line  (admit_line[p]),
+        .grant_valid (grant_valid[p]),
+        .grant_conn  (grant_conn[p]),
+        .grant_slot  (grant_slot[p]),
+        .grant_line  (grant_line[p]),
+        .grant_take  (grant_take[p]),
+        .drain_valid (drain_valid[p]),
+        .drain_conn  (drain_conn[p]),
+        .drain_slot  (drain_slot[p]),
+        .drain_line  (drain_line[p]),
+        .drain_mask  (drain_mask[p]),
+        .drain_take  (drain_take[p]),
+        .release_data(release_data[p])
+    );
+  end
+
+  // Steer each port's requests to the slice of their connection
+  always_comb begin
+    for (int s = 0; s < SLICES; s++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        admit_here[s][p] = admit_valid[p] && slice_t'(admit_conn[p]) == slice_t'(s);
+        grant_here[s][p] = grant_valid[p] && slice_t'(grant_conn[p]) == slice_t'(s);
+        drain_here[s][p] = drain_valid[p] && slice_t'(drain_conn[p]) == slice_t'(s);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    isz_ctx_slice #(
+        .CFG     (CFG),
+        .MAX_HELD(MAX_HELD)
+    ) u_slice (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .init_valid     (!init_done),
+        .init_row       (init_row),
+        .admit_valid    (admit_here[s]),
+        .admit_conn     (admit_conn),
+        .admit_slot     (admit_slot),
+        .admit_take     (slice_admit_take[s]),
+        .admit_line     (slice_admit_line[s]),
+        .grant_valid    (grant_here[s]),
+        .grant_slot     (grant_slot),
+        .grant_line     (grant_line),
+        .grant_read_take(slice_grant_read[s]),
+        .grant_fill_take(slice_grant_fill[s]),
+        .read_data      (slice_read_data[s]),
+        .fill_data      (slice_fill_data[s]),
+        .drain_valid    (drain_here[s]),
+        .drain_slot     (drain_slot),
+        .drain_line     (drain_line),
+        .drain_mask     (drain_mask),
+        .drain_take     (slice_drain_take[s]),
+        .release_data   (release_data)
+    );
+  end
+
+  // Route slice answers to ports
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      admit_take[p] = 1'b0;
+      grant_take[p] = 1'b0;
+      drain_take[p] = 1'b0;
+      for (int s = 0; s < SLICES; s++) begin
+        admit_take[p] = admit_take[p] | slice_admit_take[s][p];
+        grant_take[p] = grant_take[p] | slice_grant_read[s][p] | slice_grant_fill[s][p];
+        drain_take[p] = drain_take[p] | slice_drain_take[s][p];
+      end
+      admit_line[p] = slice_admit_line[slice_t'(admit_conn[p])];
+    end
+  end
+
+  // Register grants and their data source
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gnt_valid     <= '0;
+      gnt_conn      <= '0;
+      gnt_slice     <= '0;
+      gnt_from_fill <= '0;
+    end else begin
+      gnt_valid <= grant_take;
+      for (int p = 0; p < PORTS; p++) begin
+        if (grant_take[p]) begin
+          gnt_conn[p]      <= grant_conn[p];
+          gnt_slice[p]     <= slice_t'(grant_conn[p]);
+          gnt_from_fill[p] <= 1'b0;
+          for (int s = 0; s < SLICES; s++) begin
+            if (slice_grant_fill[s][p]) gnt_from_fill[p] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Grant data comes straight from the line RAM or bank outputs, to avoid a context-wide
+  // register per port. Clients must capture it in the gnt_valid cycle.
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      gnt_ctx[p] = gnt_from_fill[p] ? slice_fill_data[gnt_slice[p]] : slice_read_data[gnt_slice[p]];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Track accepted and held connections per port for the checks below
+  isz_pkg::conn_t [PORTS-1:0][MAX_HELD-1:0] expect_conn;
+  logic           [PORTS-1:0][    SLOT_W:0] expect_count;
+  logic           [PORTS-1:0][MAX_HELD-1:0] held_valid;
+  isz_pkg::conn_t [PORTS-1:0][MAX_HELD-1:0] held_conn;
+  logic           [PORTS-1:0]               order_error;
+  logic           [PORTS-1:0]               release_error;
+  logic           [PORTS-1:0]               holder_error;
+  logic           [PORTS-1:0][2*SLICES-1:0] grant_sources;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      order_error[p]   = gnt_valid[p] && (expect_count[p] == 0 || expect_conn[p][0] != gnt_conn[p]);
+      release_error[p] = rel_valid[p];
+      for (int k = 0; k < MAX_HELD; k++) begin
+        if (held_valid[p][k] && held_conn[p][k] == rel_conn[p]) release_error[p] = 1'b0;
+      end
+      if (gnt_valid[p] && gnt_conn[p] == rel_conn[p]) release_error[p] = 1'b0;
+      for (int s = 0; s < SLICES; s++) begin
+        grant_sources[p][2*s]   = slice_grant_read[s][p];
+        grant_sources[p][2*s+1] = slice_grant_fill[s][p];
+      end
+      holder_error[p] = 1'b0;
+      for (int q = 0; q < PORTS; q++) begin
+        for (int k = 0; k < MAX_HELD; k++) begin
+          if (gnt_valid[p] && held_valid[q][k] && held_conn[q][k] == gnt_conn[p]) begin
+            holder_error[p] = 1'b1;
+          end
+        end
+        if (q != p && gnt_valid[p] && gnt_valid[q] && gnt_conn[q] == gnt_conn[p]) begin
+          holder_error[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_conn  <= '0;
+      expect_count <= '0;
+      held_valid   <= '0;
+      held_conn    <= '0;
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        logic [SLOT_W:0] count;
+        logic [MAX_HELD-1:0] valid;
+        logic placed;
+
+        // Keep accepted connections in request order
+        count = expect_count[p];
+        if (gnt_valid[p] && count != 0) begin
+          for (int k = 0; k < MAX_HELD - 1; k++) expect_conn[p][k] <= expect_conn[p][k+1];
+          count = count - 1'b1;
+        end
+        if (acq_valid[p] && acq_ready[p]) expect_conn[p][count] <= acq_conn[p];
+        if (acq_valid[p] && acq_ready[p]) count = count + 1'b1;
+        expect_count[p] <= count;
+
+        // Drop released locks and add granted ones
+        valid = held_valid[p];
+        for (int k = 0; k < MAX_HELD; k++) begin
+          if (rel_valid[p] && valid[k] && held_conn[p][k] == rel_conn[p]) valid[k] = 1'b0;
+        end
+        placed = gnt_valid[p] && rel_valid[p] && rel_conn[p] == gnt_conn[p];
+        for (int k = 0; k < MAX_HELD; k++) begin
+          if (gnt_valid[p] && !placed && !valid[k]) begin
+            valid[k] = 1'b1;
+            held_conn[p][k] <= gnt_conn[p];
+            placed = 1'b1;
+          end
+        end
+        held_valid[p] <= valid;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port_check
+    a_ready_after_init :
+    assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !acq_ready[p]);
+
+    a_grant_in_request_order :
+    assert property (@(posedge clk) disable iff (!rst_n) !order_error[p]);
+
+    a_release_of_held_lock :
+    assert property (@(posedge clk) disable iff (!rst_n) !release_error[p]);
+
+    a_single_holder :
+    assert property (@(posedge clk) disable iff (!rst_n) !holder_error[p]);
+
+    a_one_source_per_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_sources[p]));
+  end
+`endif
+
+endmodule
