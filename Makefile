@@ -1,0 +1,79 @@
+# Isonzo-RDMA checks
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+export TMPDIR := /tmp
+
+# Share compiled Verilator runtime objects between testbench builds
+ifneq ($(shell which ccache 2>/dev/null),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(CURDIR)/build/ccache
+endif
+
+# Builds for lint and elab, each a file list (in rtl/, else from the top) and its top module
+BUILDS := \
+	dv/unit/common/lint.f:tb_common_lint \
+	dv/unit/common/lint_macros.f:tb_common_lint
+
+# Resolve each build to a file list, a top module and a log name
+FOR_EACH_BUILD = index=0; for build in $(BUILDS); do \
+	list=$${build%%:*}; top=$${build\#\#*:}; index=$$((index + 1)); \
+	if [ -f rtl/$$list ]; then list=rtl/$$list; fi; \
+	log=$$top-$$index;
+
+.PHONY: lint elab test model mutants synth
+
+lint:
+	@mkdir -p build/lint
+	@$(FOR_EACH_BUILD) \
+		echo "lint: $$list $$top: verilator"; \
+		verilator --lint-only -Wall lint/verilator.vlt -F $$list --top-module $$top \
+			> build/lint/$$log.verilator.log 2>&1 || { cat build/lint/$$log.verilator.log; exit 1; }; \
+		echo "lint: $$list $$top: slang"; \
+		slang -Werror --top $$top -F $$list -q \
+			> build/lint/$$log.slang.log 2>&1 || { cat build/lint/$$log.slang.log; exit 1; }; \
+	done
+	@echo "lint: passed"
+
+elab:
+	@mkdir -p build/elab
+	@$(FOR_EACH_BUILD) \
+		echo "elab: $$list $$top"; \
+		yosys -q -l build/elab/$$log.log \
+			-p "read_slang --top $$top -F $$list; hierarchy -check -top $$top; script syn/elab.ys" \
+			> /dev/null 2>&1 || { grep -iE "error|warning" build/elab/$$log.log; exit 1; }; \
+	done
+	@echo "elab: passed"
+
+# Known issues are tests marked xfail, counted apart from failures
+test:
+	@mkdir -p build/test
+	@status=0; python3 -m pytest dv -q -n auto 2>&1 | tee build/test/pytest.log || status=$$?; \
+	awk -v status=$$status ' \
+		/^=*[ ]*[0-9]+ [a-z]+.* in [0-9.]+s/ { summary = $$0 } \
+		END { \
+			count = split(summary, word, /[ ,=]+/); \
+			for (i = 1; i < count; i++) if (word[i] ~ /^[0-9]+$$/) found[word[i + 1]] += word[i]; \
+			passed = found["passed"] + found["xpassed"]; \
+			failed = found["failed"] + found["error"] + found["errors"] + found["skipped"]; \
+			if (summary == "") print "test: pytest reported no counts"; \
+			if ((summary == "" || status != 0) && failed == 0) failed = 1; \
+			known = found["xfailed"] ? sprintf(", %d known issues", found["xfailed"]) : ""; \
+			printf "%d passed, %d failed%s\n", passed, failed, known; \
+			exit failed != 0; \
+		}' build/test/pytest.log
+
+model:
+	@if [ ! -f model/run.sh ]; then echo "model: model/run.sh is missing"; exit 1; fi
+	@bash model/run.sh
+
+# Synthesis builds, each a top module with its file list in syn/ or rtl/
+SYNTH_TOPS ?= isz_transport_c256 isz_transport
+
+synth:
+	@failed=0; for top in $(SYNTH_TOPS); do bash syn/synth.sh $$top || failed=$$((failed + 1)); done; \
+	echo "synth: $(words $(SYNTH_TOPS)) builds, $$failed failed"; exit $$((failed != 0))
+
+# Planted faults of the units listed in dv/mutants/enabled.txt, each run on a copy of rtl/
+mutants:
+	@python3 scripts/mutants_run.py --enabled dv/mutants/enabled.txt

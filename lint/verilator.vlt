@@ -1,0 +1,15 @@
+`verilator_config
+
+// Assertions read the asynchronous resets in disable iff, which Verilator reports as a
+// synchronous use of the reset net
+lint_off -rule SYNCASYNCNET -file "*" -match "*: 'rst_n*'"
+
+// Package constants and helper functions serve every unit and the testbench, so a single
+// build leaves some of them unused
+lint_off -rule UNUSEDPARAM -file "*isz_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*isz_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*isz_rue_pkg.sv"
+
+// The synchronizer chain is the reset of everything downstream and is itself reset
+// asynchronously, which Verilator reports as a mixed use
+lint_off -rule SYNCASYNCNET -file "*isz_rst_sync.sv"
