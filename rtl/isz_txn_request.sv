@@ -1,0 +1,404 @@
+// Transaction request engine
+
+module isz_txn_request #(
+    parameter type req_t = isz_pkg::ulp_req_t,
+    parameter type cpl_t = isz_pkg::ulp_cpl_t,
+    parameter int SLOTS = 4,
+    parameter int OUTPUT_CREDITS = 4,
+    localparam int CREDIT_W = $clog2(OUTPUT_CREDITS + 1)
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         init_done,
+    input  isz_pkg::time_t                               now,
+    input  isz_pkg::params_t                             params,
+    // ULP requests
+    input  logic                                         req_valid,
+    output logic                                         req_ready,
+    input  req_t                                         req,
+    // ITT allocation
+    input  logic                                         itt_alloc_valid,
+    output logic                                         itt_alloc_ready,
+    input  isz_pkg::pidx_t                               itt_alloc_idx,
+    input  logic               [      isz_pkg::POOL_W:0] itt_level,
+    // Context lock
+    output logic                                         acq_valid,
+    input  logic                                         acq_ready,
+    output isz_pkg::conn_t                               acq_conn,
+    input  logic                                         gnt_valid,
+    input  isz_pkg::conn_t                               gnt_conn,
+    input  isz_pkg::ctx_t                                gnt_ctx,
+    output logic                                         rel_valid,
+    input  logic                                         rel_ready,
+    output isz_pkg::conn_t                               rel_conn,
+    output isz_pkg::seg_mask_t                           rel_mask,
+    output isz_pkg::ctx_txn_t                            rel_txn,
+    // ITT writes
+    output logic                                         itt_valid,
+    input  logic                                         itt_ready,
+    output isz_pkg::pidx_t                               itt_idx,
+    output logic               [isz_pkg::ITT_GROUPS-1:0] itt_mask,
+    output isz_pkg::itt_t                                itt_wdata,
+    // Output queues
+    output logic                                         cpl_valid,
+    output cpl_t                                         cpl_data,
+    input  logic                                         cpl_popped,
+    output logic                                         wake_valid,
+    output isz_pkg::wake_t                               wake_data,
+    input  logic                                         wake_popped,
+    output logic                                         free_valid,
+    output logic               [      isz_pkg::POOL_W:0] free_data,
+    input  logic                                         free_popped
+);
+
+  import isz_pkg::*;
+
+  localparam int LEVEL_W = $clog2(SLOTS + 1);
+  localparam int WRITES = 3;
+  localparam logic [CREDIT_W-1:0] FULL_CREDITS = CREDIT_W'(OUTPUT_CREDITS);
+
+  typedef struct packed {
+    req_t  req;
+    pidx_t idx;
+  } job_t;
+
+  typedef struct packed {
+    conn_t       conn;
+    conn_state_e state;
+    ctx_txn_t    txn;
+  } lock_ctx_t;
+
+  // Input register
+  logic in_valid;
+  logic in_ready;
+  req_t in_req;
+  logic skid_ready;
+
+  assign req_ready = skid_ready && init_done;
+
+  isz_skid #(
+      .T(req_t)
+  ) u_req_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(req_valid && init_done),
+      .s_ready(skid_ready),
+      .s_data (req),
+      .m_valid(in_valid),
+      .m_ready(in_ready),
+      .m_data (in_req)
+  );
+
+  // Output credits
+  logic [CREDIT_W-1:0] cpl_credits;
+  logic [CREDIT_W-1:0] wake_credits;
+  logic [CREDIT_W-1:0] free_credits;
+  logic                credits_ok;
+
+  assign credits_ok = cpl_credits != '0 && wake_credits != '0 && free_credits != '0;
+
+  // Accept a request with its ITT entry
+  logic accept;
+  logic pull_allowed;
+  logic waiting_ready;
+
+  assign pull_allowed = itt_level > params.itt_push_reserve;
+  assign accept = in_valid && init_done && itt_alloc_valid && waiting_ready && credits_ok &&
+                  (in_req.op == OP_PUSH || pull_allowed);
+  assign in_ready = accept;
+  assign itt_alloc_ready = accept;
+
+  // Queue for the acquire, then for the grant
+  logic                    waiting_valid;
+  job_t                    waiting_job;
+  logic                    pending_ready;
+  logic                    pending_valid;
+  job_t                    pending_job;
+  logic      [LEVEL_W-1:0] pending_level;
+  logic                    granted_ready;
+  logic                    granted_valid;
+  lock_ctx_t               granted_ctx;
+  logic      [LEVEL_W-1:0] granted_level;
+  logic                    acquire;
+  logic                    load;
+  job_t                    accepted_job;
+  logic      [        1:0] unused_waiting_level;
+  lock_ctx_t               granted_in;
+
+  assign accepted_job.req = in_req;
+  assign accepted_job.idx = itt_alloc_idx;
+  assign granted_in.conn  = gnt_conn;
+  assign granted_in.state = gnt_ctx.ctl.state;
+  assign granted_in.txn   = gnt_ctx.txn;
+
+  isz_fifo #(
+      .T    (job_t),
+      .DEPTH(2)
+  ) u_waiting (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(accept),
+      .s_ready(waiting_ready),
+      .s_data (accepted_job),
+      .m_valid(waiting_valid),
+      .m_ready(acquire),
+      .m_data (waiting_job),
+      .level  (unused_waiting_level)
+  );
+
+  assign acq_valid = waiting_valid && pending_ready;
+  assign acq_conn  = waiting_job.req.conn;
+  assign acquire   = acq_valid && acq_ready;
+
+  isz_fifo #(
+      .T    (job_t),
+      .DEPTH(SLOTS)
+  ) u_pending (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(acquire),
+      .s_ready(pending_ready),
+      .s_data (waiting_job),
+      .m_valid(pending_valid),
+      .m_ready(load),
+      .m_data (pending_job),
+      .level  (pending_level)
+  );
+
+  isz_fifo #(
+      .T    (lock_ctx_t),
+      .DEPTH(SLOTS)
+  ) u_granted (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(gnt_valid),
+      .s_ready(granted_ready),
+      .s_data (granted_in),
+      .m_valid(granted_valid),
+      .m_ready(load),
+      .m_data (granted_ctx),
+      .level  (granted_level)
+  );
+
+  // Write stage, then release stage, so the next request writes while this one releases
+  logic                   busy;
+  job_t                   job;
+  lock_ctx_t              lock;
+  t1_t                    start_time;
+  logic      [WRITES-1:0] written;
+  logic      [WRITES-1:0] write_pick;
+  logic      [WRITES-1:0] write_left;
+  logic                   handoff;
+  logic                   releasing;
+  job_t                   release_job;
+  logic                   release_active;
+  ctx_txn_t               release_txn;
+  logic                   finish;
+
+  assign handoff = busy && write_left == '0 && (!releasing || finish);
+  assign load    = pending_valid && granted_valid && (!busy || handoff);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy      <= 1'b0;
+      written   <= '0;
+      releasing <= 1'b0;
+    end else begin
+      if (load) begin
+        busy    <= 1'b1;
+        written <= '0;
+      end else if (handoff) begin
+        busy <= 1'b0;
+      end else if (itt_valid && itt_ready) begin
+        written <= written | write_pick;
+      end
+      if (handoff) releasing <= 1'b1;
+      else if (finish) releasing <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      job        <= pending_job;
+      lock       <= granted_ctx;
+      start_time <= now[T1_W-1:0];
+    end
+  end
+
+  // Plan the list appends
+  logic                  active;
+  list_t                 queue;
+  logic                  share_tail;
+  logic     [WRITES-1:0] write_need;
+  itt_t                  entry;
+  ctx_txn_t              txn_next;
+
+  assign active = lock.state == CONN_ACTIVE;
+  assign queue = job.req.op == OP_PUSH ? lock.txn.push_q : lock.txn.pull_q;
+  assign share_tail = lock.txn.itt_list.valid && queue.valid &&
+                      queue.tail == lock.txn.itt_list.tail;
+
+  always_comb begin
+    write_need = '0;
+    if (active) begin
+      write_need[0] = 1'b1;
+      write_need[1] = lock.txn.itt_list.valid;
+      write_need[2] = queue.valid && !share_tail;
+    end
+  end
+
+  assign write_left = write_need & ~written;
+  assign write_pick = write_left & (~write_left + 1'b1);
+
+  // Build the new entry
+  always_comb begin
+    entry               = '0;
+    entry.st.conn       = job.req.conn;
+    entry.st.rsn        = lock.txn.next_rsn;
+    entry.st.tag        = job.req.tag;
+    entry.st.op         = job.req.op;
+    entry.st.length     = job.req.length;
+    entry.st.handle     = job.req.handle;
+    entry.st.start_time = start_time;
+    entry.dyn.state     = ITT_QUEUED;
+    entry.dyn.status    = ST_SUCCESS;
+  end
+
+  // Issue the writes in order
+  always_comb begin
+    itt_valid = busy && write_left != '0;
+    itt_idx   = job.idx;
+    itt_mask  = '0;
+    itt_wdata = entry;
+    if (write_pick[0]) begin
+      itt_mask = '1;
+    end else if (write_pick[1]) begin
+      itt_idx = lock.txn.itt_list.tail;
+      itt_mask[ITT_G_RSN_NEXT] = 1'b1;
+      itt_mask[ITT_G_Q_NEXT] = share_tail;
+      itt_wdata.rsn_next = job.idx;
+      itt_wdata.q_next = job.idx;
+    end else begin
+      itt_idx = queue.tail;
+      itt_mask[ITT_G_Q_NEXT] = 1'b1;
+      itt_wdata.q_next = job.idx;
+    end
+  end
+
+  // Append to the ITT list and the push or pull queue
+  always_comb begin
+    txn_next = lock.txn;
+    txn_next.next_rsn = lock.txn.next_rsn + 1'b1;
+    txn_next.itt_count = lock.txn.itt_count + 1'b1;
+    txn_next.itt_list.tail = job.idx;
+    if (!lock.txn.itt_list.valid) begin
+      txn_next.itt_list.head  = job.idx;
+      txn_next.itt_list.valid = 1'b1;
+    end
+    if (job.req.op == OP_PUSH) begin
+      txn_next.push_q.tail = job.idx;
+      if (!queue.valid) begin
+        txn_next.push_q.head  = job.idx;
+        txn_next.push_q.valid = 1'b1;
+      end
+    end else begin
+      txn_next.pull_q.tail = job.idx;
+      if (!queue.valid) begin
+        txn_next.pull_q.head  = job.idx;
+        txn_next.pull_q.valid = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (handoff) begin
+      release_job    <= job;
+      release_active <= active;
+      release_txn    <= txn_next;
+    end
+  end
+
+  // Release once every write is accepted
+  assign rel_valid      = releasing;
+  assign rel_conn       = release_job.req.conn;
+  assign rel_mask       = release_active ? seg_mask_t'(1 << SEG_TXN) : '0;
+  assign rel_txn        = release_txn;
+  assign finish         = rel_valid && rel_ready;
+
+  // Wake the scheduler, or complete a request on an inactive connection
+  assign wake_valid     = finish && release_active;
+  assign wake_data.conn = release_job.req.conn;
+  assign wake_data.ack  = 1'b0;
+  assign cpl_valid      = finish && !release_active;
+  assign free_valid     = finish && !release_active;
+  assign free_data      = {release_job.req.op == OP_PULL, release_job.idx};
+
+  always_comb begin
+    cpl_data        = '0;
+    cpl_data.conn   = release_job.req.conn;
+    cpl_data.op     = release_job.req.op;
+    cpl_data.tag    = release_job.req.tag;
+    cpl_data.status = ST_NOT_ACTIVE;
+    cpl_data.length = release_job.req.length;
+  end
+
+  // Reserve at accept, return on pop or when unused
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_credits  <= FULL_CREDITS;
+      wake_credits <= FULL_CREDITS;
+      free_credits <= FULL_CREDITS;
+    end else begin
+      cpl_credits <= cpl_credits - CREDIT_W'(accept) + CREDIT_W'(cpl_popped) +
+          CREDIT_W'(finish && release_active);
+      wake_credits <= wake_credits - CREDIT_W'(accept) + CREDIT_W'(wake_popped) +
+          CREDIT_W'(finish && !release_active);
+      free_credits <= free_credits - CREDIT_W'(accept) + CREDIT_W'(free_popped) +
+          CREDIT_W'(finish && release_active);
+    end
+  end
+
+  // Fields this engine leaves alone
+  logic unused_fields;
+
+  assign unused_fields = ^{now[TIME_W-1:T1_W], params, gnt_ctx, lock.conn, queue.head};
+
+`ifndef SYNTHESIS
+  a_acquire_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_valid && !acq_ready |=> acq_valid && $stable(
+      acq_conn
+  ));
+
+  a_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itt_valid && !itt_ready |=> itt_valid && $stable(
+      itt_idx
+  ) && $stable(
+      itt_mask
+  ) && $stable(
+      itt_wdata
+  ));
+
+  a_grant_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gnt_valid |-> granted_ready && pending_level > granted_level);
+
+  a_one_lock_per_job :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> pending_valid && granted_valid);
+
+  a_grant_matches_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load |-> granted_ctx.conn == pending_job.req.conn);
+
+  a_credits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_credits <= FULL_CREDITS && wake_credits <= FULL_CREDITS &&
+      free_credits <= FULL_CREDITS);
+
+  a_alloc_taken_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itt_alloc_ready |-> itt_alloc_valid && in_valid);
+`endif
+
+endmodule
