@@ -8,118 +8,138 @@ module isz_txn #(
     parameter type cpl_t = isz_pkg::ulp_cpl_t,
     parameter int CREDITS = 16
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic                                           init_done,
-    input  isz_pkg::time_t                                 now,
-    input  isz_pkg::params_t                               params,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            init_done,
+    input  isz_pkg::time_t                                  now,
+    input  isz_pkg::params_t                                params,
     // ULP streams
-    input  logic                                           req_valid,
-    output logic                                           req_ready,
-    input  req_t                                           req,
-    input  logic                                           rsp_valid,
-    output logic                                           rsp_ready,
-    input  rsp_t                                           rsp,
-    output logic                                           dlv_valid,
-    input  logic                                           dlv_ready,
-    output dlv_t                                           dlv,
-    output logic                                           cpl_valid,
-    input  logic                                           cpl_ready,
-    output cpl_t                                           cpl,
-    output logic                                           pull_credit,
+    input  logic                                            req_valid,
+    output logic                                            req_ready,
+    input  req_t                                            req,
+    input  logic                                            rsp_valid,
+    output logic                                            rsp_ready,
+    input  rsp_t                                            rsp,
+    output logic                                            dlv_valid,
+    input  logic                                            dlv_ready,
+    output dlv_t                                            dlv,
+    output logic                                            cpl_valid,
+    input  logic                                            cpl_ready,
+    output cpl_t                                            cpl,
+    output logic                                            pull_credit,
     // Deliveries and completions from the receive processor
-    input  logic                                           rxd_valid,
-    input  dlv_t                                           rxd,
-    output logic                                           rxd_credit,
-    input  logic                                           rxc_valid,
-    input  cpl_t                                           rxc,
-    output logic                                           rxc_credit,
+    input  logic                                            rxd_valid,
+    input  dlv_t                                            rxd,
+    output logic                                            rxd_credit,
+    input  logic                                            rxc_valid,
+    input  cpl_t                                            rxc,
+    output logic                                            rxc_credit,
     // Held-list walk requests
-    input  logic                                           held_valid,
-    output logic                                           held_ready,
-    input  isz_pkg::conn_t                                 held_conn,
+    input  logic                                            held_valid,
+    output logic                                            held_ready,
+    input  isz_pkg::conn_t                                  held_conn,
+    // Teardown walks from the command port, reclaims from loss recovery
+    input  logic                                            teardown_valid,
+    output logic                                            teardown_ready,
+    input  isz_pkg::conn_t                                  teardown_conn,
+    input  logic                                            reclaim_valid,
+    output logic                                            reclaim_ready,
+    input  isz_pkg::conn_t                                  reclaim_conn,
     // Completion walk service
-    input  logic                                           cw_req_valid,
-    output logic                                           cw_req_ready,
-    input  isz_pkg::conn_t                                 cw_req_conn,
-    input  isz_pkg::ctx_t                                  cw_req_ctx,
-    output logic                                           cw_rsp_valid,
-    output isz_pkg::ctx_txn_t                              cw_rsp_txn,
-    output logic                                           cw_rsp_more,
+    input  logic                                            cw_req_valid,
+    output logic                                            cw_req_ready,
+    input  isz_pkg::conn_t                                  cw_req_conn,
+    input  isz_pkg::ctx_t                                   cw_req_ctx,
+    output logic                                            cw_rsp_valid,
+    output isz_pkg::ctx_txn_t                               cw_rsp_txn,
+    output logic                                            cw_rsp_more,
     // Context store, ULP port
-    output logic                                           acq_valid,
-    input  logic                                           acq_ready,
-    output isz_pkg::conn_t                                 acq_conn,
-    input  logic                                           gnt_valid,
-    input  isz_pkg::conn_t                                 gnt_conn,
-    input  isz_pkg::ctx_t                                  gnt_ctx,
-    output logic                                           rel_valid,
-    output isz_pkg::conn_t                                 rel_conn,
-    output isz_pkg::seg_mask_t                             rel_mask,
-    output isz_pkg::ctx_t                                  rel_ctx,
+    output logic                                            acq_valid,
+    input  logic                                            acq_ready,
+    output isz_pkg::conn_t                                  acq_conn,
+    input  logic                                            gnt_valid,
+    input  isz_pkg::conn_t                                  gnt_conn,
+    input  isz_pkg::ctx_t                                   gnt_ctx,
+    output logic                                            rel_valid,
+    output isz_pkg::conn_t                                  rel_conn,
+    output isz_pkg::seg_mask_t                              rel_mask,
+    output isz_pkg::ctx_t                                   rel_ctx,
     // ITT pool
-    input  logic                                           itt_alloc_valid,
-    output logic                                           itt_alloc_ready,
-    input  isz_pkg::pidx_t                                 itt_alloc_idx,
-    input  logic                 [      isz_pkg::POOL_W:0] itt_level,
-    output logic                                           itt_req_valid,
-    input  logic                                           itt_req_ready,
-    output logic                                           itt_req_write,
-    output isz_pkg::pidx_t                                 itt_req_idx,
-    output logic                 [isz_pkg::ITT_GROUPS-1:0] itt_req_mask,
-    output isz_pkg::itt_t                                  itt_req_wdata,
-    input  logic                                           itt_rsp_valid,
-    input  isz_pkg::itt_t                                  itt_rsp_rdata,
-    output logic                                           itw_req_valid,
-    input  logic                                           itw_req_ready,
-    output logic                                           itw_req_write,
-    output isz_pkg::pidx_t                                 itw_req_idx,
-    output logic                 [isz_pkg::ITT_GROUPS-1:0] itw_req_mask,
-    output isz_pkg::itt_t                                  itw_req_wdata,
-    input  logic                                           itw_rsp_valid,
-    input  isz_pkg::itt_t                                  itw_rsp_rdata,
-    output logic                                           itt_free_valid,
-    input  logic                                           itt_free_ready,
-    output isz_pkg::pidx_t                                 itt_free_idx,
+    input  logic                                            itt_alloc_valid,
+    output logic                                            itt_alloc_ready,
+    input  isz_pkg::pidx_t                                  itt_alloc_idx,
+    input  logic                 [       isz_pkg::POOL_W:0] itt_level,
+    output logic                                            itt_req_valid,
+    input  logic                                            itt_req_ready,
+    output logic                                            itt_req_write,
+    output isz_pkg::pidx_t                                  itt_req_idx,
+    output logic                 [ isz_pkg::ITT_GROUPS-1:0] itt_req_mask,
+    output isz_pkg::itt_t                                   itt_req_wdata,
+    input  logic                                            itt_rsp_valid,
+    input  isz_pkg::itt_t                                   itt_rsp_rdata,
+    output logic                                            itw_req_valid,
+    input  logic                                            itw_req_ready,
+    output logic                                            itw_req_write,
+    output isz_pkg::pidx_t                                  itw_req_idx,
+    output logic                 [ isz_pkg::ITT_GROUPS-1:0] itw_req_mask,
+    output isz_pkg::itt_t                                   itw_req_wdata,
+    input  logic                                            itw_rsp_valid,
+    input  isz_pkg::itt_t                                   itw_rsp_rdata,
+    output logic                                            itt_free_valid,
+    input  logic                                            itt_free_ready,
+    output isz_pkg::pidx_t                                  itt_free_idx,
     // TTT pool
-    output logic                                           ttt_req_valid,
-    input  logic                                           ttt_req_ready,
-    output logic                                           ttt_req_write,
-    output isz_pkg::pidx_t                                 ttt_req_idx,
-    output logic                 [isz_pkg::TTT_GROUPS-1:0] ttt_req_mask,
-    output isz_pkg::ttt_t                                  ttt_req_wdata,
-    input  logic                                           ttt_rsp_valid,
-    input  isz_pkg::ttt_t                                  ttt_rsp_rdata,
-    output logic                                           ttt_free_valid,
-    input  logic                                           ttt_free_ready,
-    output isz_pkg::pidx_t                                 ttt_free_idx,
+    output logic                                            ttt_req_valid,
+    input  logic                                            ttt_req_ready,
+    output logic                                            ttt_req_write,
+    output isz_pkg::pidx_t                                  ttt_req_idx,
+    output logic                 [ isz_pkg::TTT_GROUPS-1:0] ttt_req_mask,
+    output isz_pkg::ttt_t                                   ttt_req_wdata,
+    input  logic                                            ttt_rsp_valid,
+    input  isz_pkg::ttt_t                                   ttt_rsp_rdata,
+    output logic                                            ttt_free_valid,
+    input  logic                                            ttt_free_ready,
+    output isz_pkg::pidx_t                                  ttt_free_idx,
+    // Descriptor pool
+    output logic                                            desc_req_valid,
+    input  logic                                            desc_req_ready,
+    output logic                                            desc_req_write,
+    output isz_pkg::pidx_t                                  desc_req_idx,
+    output logic                 [isz_pkg::DESC_GROUPS-1:0] desc_req_mask,
+    output isz_pkg::desc_t                                  desc_req_wdata,
+    input  logic                                            desc_rsp_valid,
+    input  isz_pkg::desc_t                                  desc_rsp_rdata,
+    output logic                                            desc_free_valid,
+    input  logic                                            desc_free_ready,
+    output isz_pkg::pidx_t                                  desc_free_idx,
     // Timers
-    output logic                                           arm_valid,
-    input  logic                                           arm_ready,
-    output isz_pkg::arm_t                                  arm,
-    input  logic                                           fire_valid,
-    output logic                                           fire_ready,
-    input  isz_pkg::conn_t                                 fire_conn,
-    input  isz_pkg::timer_kind_e                           fire_kind,
+    output logic                                            arm_valid,
+    input  logic                                            arm_ready,
+    output isz_pkg::arm_t                                   arm,
+    input  logic                                            fire_valid,
+    output logic                                            fire_ready,
+    input  isz_pkg::conn_t                                  fire_conn,
+    input  isz_pkg::timer_kind_e                            fire_kind,
     // Scheduler wake
-    output logic                                           wake_valid,
-    input  logic                                           wake_ready,
-    output isz_pkg::wake_t                                 wake,
+    output logic                                            wake_valid,
+    input  logic                                            wake_ready,
+    output isz_pkg::wake_t                                  wake,
     // Counters, error queue
-    output isz_pkg::cnt_evt_t                              cnt,
-    output logic                                           errq_valid,
-    output isz_pkg::errq_entry_t                           errq
+    output isz_pkg::cnt_evt_t                               cnt,
+    output logic                                            errq_valid,
+    output isz_pkg::errq_entry_t                            errq
 );
 
   import isz_pkg::*;
 
-  localparam int ENGINES = 4;
-  localparam int ENGINE_W = 2;
+  localparam int ENGINES = 5;
+  localparam int ENGINE_W = 3;
   localparam int REQUEST_CREDITS = 6;
   localparam int ANSWER_CREDITS = 4;
   localparam int HELD_CREDITS = 8;
   localparam int RNR_CREDITS = 2;
   localparam int WALK_CREDITS = 8;
+  localparam int RECLAIM_CREDITS = 8;
   localparam int ORDER_DEPTH = 8;
   localparam int RX_COUNT_W = $clog2(CREDITS + 1);
 
@@ -128,6 +148,7 @@ module isz_txn #(
   localparam int E_ANSWER = 1;
   localparam int E_HELD = 2;
   localparam int E_RNR = 3;
+  localparam int E_RECLAIM = 4;
 
   typedef logic [POOL_W:0] itt_free_t;
 
@@ -143,6 +164,9 @@ module isz_txn #(
   ctx_rcv_t                              answer_rel_rcv;
   ctx_rwin_t                             answer_rel_rwin;
   ctx_rcv_t                              held_rel_rcv;
+  ctx_ctl_t                              reclaim_rel_ctl;
+  ctx_snd_t                              reclaim_rel_snd;
+  ctx_rcv_t                              reclaim_rel_rcv;
 
   // Acquire arbitration, in grant order
   logic      [              ENGINES-1:0] acq_pick;
@@ -230,6 +254,11 @@ module isz_txn #(
       rel_next.rwin = answer_rel_rwin;
     end
     if (rel_pick[E_HELD]) rel_next.rcv = held_rel_rcv;
+    if (rel_pick[E_RECLAIM]) begin
+      rel_next.ctl = reclaim_rel_ctl;
+      rel_next.snd = reclaim_rel_snd;
+      rel_next.rcv = reclaim_rel_rcv;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -254,7 +283,7 @@ module isz_txn #(
     rel_ctx <= rel_next;
   end
 
-  // ITT access port 0: request writes and RNR reads
+  // ITT access port 0: request writes, RNR reads and walk reads
   logic                   request_itt_valid;
   logic                   request_itt_ready;
   pidx_t                  request_itt_idx;
@@ -263,40 +292,52 @@ module isz_txn #(
   logic                   rnr_itt_valid;
   logic                   rnr_itt_ready;
   pidx_t                  rnr_itt_idx;
-  logic  [           1:0] itt_pick;
+  logic                   reclaim_itt_valid;
+  logic                   reclaim_itt_ready;
+  pidx_t                  reclaim_itt_idx;
+  logic  [           2:0] itt_pick;
 
   isz_rr_arb #(
-      .N(2)
+      .N(3)
   ) u_itt_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    ({rnr_itt_valid, request_itt_valid}),
+      .req    ({reclaim_itt_valid, rnr_itt_valid, request_itt_valid}),
       .gnt    (itt_pick),
       .advance(itt_req_valid && itt_req_ready)
   );
 
-  assign itt_req_valid     = request_itt_valid || rnr_itt_valid;
-  assign itt_req_write     = itt_pick[0];
-  assign itt_req_idx       = itt_pick[0] ? request_itt_idx : rnr_itt_idx;
-  assign itt_req_mask      = itt_pick[0] ? request_itt_mask : '0;
-  assign itt_req_wdata     = request_itt_wdata;
+  assign itt_req_valid = request_itt_valid || rnr_itt_valid || reclaim_itt_valid;
+  assign itt_req_write = itt_pick[0];
+  assign itt_req_mask  = itt_pick[0] ? request_itt_mask : '0;
+  assign itt_req_wdata = request_itt_wdata;
+
+  always_comb begin
+    itt_req_idx = request_itt_idx;
+    if (itt_pick[1]) itt_req_idx = rnr_itt_idx;
+    if (itt_pick[2]) itt_req_idx = reclaim_itt_idx;
+  end
+
   assign request_itt_ready = itt_pick[0] && itt_req_ready;
   assign rnr_itt_ready     = itt_pick[1] && itt_req_ready;
+  assign reclaim_itt_ready = itt_pick[2] && itt_req_ready;
 
-  // TTT access: answers, held walks, RNR fires
+  // TTT access: answers, held walks, RNR fires, teardown and reclaim walks
   localparam int T_ANSWER = 0;
   localparam int T_HELD = 1;
   localparam int T_RNR = 2;
+  localparam int T_RECLAIM = 3;
+  localparam int T_USERS = 4;
 
-  logic  [2:0]                 engine_ttt_valid;
-  logic  [2:0]                 engine_ttt_write;
-  pidx_t [2:0]                 engine_ttt_idx;
-  logic  [2:0][TTT_GROUPS-1:0] engine_ttt_mask;
-  ttt_t  [2:0]                 engine_ttt_wdata;
-  logic  [2:0]                 ttt_pick;
+  logic  [T_USERS-1:0]                 engine_ttt_valid;
+  logic  [T_USERS-1:0]                 engine_ttt_write;
+  pidx_t [T_USERS-1:0]                 engine_ttt_idx;
+  logic  [T_USERS-1:0][TTT_GROUPS-1:0] engine_ttt_mask;
+  ttt_t  [T_USERS-1:0]                 engine_ttt_wdata;
+  logic  [T_USERS-1:0]                 ttt_pick;
 
   isz_rr_arb #(
-      .N(3)
+      .N(T_USERS)
   ) u_ttt_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -312,7 +353,7 @@ module isz_txn #(
     ttt_req_idx   = '0;
     ttt_req_mask  = '0;
     ttt_req_wdata = '0;
-    for (int n = 0; n < 3; n++) begin
+    for (int n = 0; n < T_USERS; n++) begin
       if (ttt_pick[n]) begin
         ttt_req_write = engine_ttt_write[n];
         ttt_req_idx   = engine_ttt_idx[n];
@@ -326,22 +367,25 @@ module isz_txn #(
   logic      [2:0] dlv_in_valid;
   dlv_t      [2:0] dlv_in;
   logic      [2:0] dlv_popped;
-  logic      [2:0] cpl_in_valid;
-  cpl_t      [2:0] cpl_in;
-  logic      [2:0] cpl_popped;
+  logic      [3:0] cpl_in_valid;
+  cpl_t      [3:0] cpl_in;
+  logic      [3:0] cpl_popped;
   logic      [2:0] wake_in_valid;
   wake_t     [2:0] wake_in;
   logic      [2:0] wake_popped;
-  logic      [1:0] arm_in_valid;
-  arm_t      [1:0] arm_in;
-  logic      [1:0] arm_popped;
-  logic      [1:0] itt_free_in_valid;
-  itt_free_t [1:0] itt_free_in;
-  logic      [1:0] itt_free_popped;
+  logic      [3:0] arm_in_valid;
+  arm_t      [3:0] arm_in;
+  logic      [3:0] arm_popped;
+  logic      [2:0] itt_free_in_valid;
+  itt_free_t [2:0] itt_free_in;
+  logic      [2:0] itt_free_popped;
   itt_free_t       itt_free_out;
-  logic      [1:0] ttt_free_in_valid;
-  pidx_t     [1:0] ttt_free_in;
-  logic      [1:0] ttt_free_popped;
+  logic      [2:0] ttt_free_in_valid;
+  pidx_t     [2:0] ttt_free_in;
+  logic      [2:0] ttt_free_popped;
+  logic            desc_free_in_valid;
+  pidx_t           desc_free_in;
+  logic            desc_free_popped;
 
   assign dlv_in_valid[0] = rxd_valid;
   assign dlv_in[0]       = rxd;
@@ -367,8 +411,8 @@ module isz_txn #(
 
   isz_txn_queue #(
       .T      (cpl_t),
-      .WRITERS(3),
-      .DEPTH  (CREDITS + REQUEST_CREDITS + WALK_CREDITS)
+      .WRITERS(4),
+      .DEPTH  (CREDITS + REQUEST_CREDITS + WALK_CREDITS + RECLAIM_CREDITS)
   ) u_cpl_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -397,8 +441,8 @@ module isz_txn #(
 
   isz_txn_queue #(
       .T      (arm_t),
-      .WRITERS(2),
-      .DEPTH  (ANSWER_CREDITS + RNR_CREDITS)
+      .WRITERS(4),
+      .DEPTH  (ANSWER_CREDITS + RNR_CREDITS + REQUEST_CREDITS + RECLAIM_CREDITS)
   ) u_arm_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -412,8 +456,8 @@ module isz_txn #(
 
   isz_txn_queue #(
       .T      (itt_free_t),
-      .WRITERS(2),
-      .DEPTH  (REQUEST_CREDITS + WALK_CREDITS)
+      .WRITERS(3),
+      .DEPTH  (REQUEST_CREDITS + WALK_CREDITS + RECLAIM_CREDITS)
   ) u_itt_free_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -432,8 +476,8 @@ module isz_txn #(
 
   isz_txn_queue #(
       .T      (pidx_t),
-      .WRITERS(2),
-      .DEPTH  (ANSWER_CREDITS + HELD_CREDITS)
+      .WRITERS(3),
+      .DEPTH  (ANSWER_CREDITS + HELD_CREDITS + RECLAIM_CREDITS)
   ) u_ttt_free_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -444,6 +488,26 @@ module isz_txn #(
       .m_data (ttt_free_idx),
       .popped (ttt_free_popped)
   );
+
+  logic                                 desc_free_in_ready;
+  logic [$clog2(RECLAIM_CREDITS+1)-1:0] unused_desc_free_level;
+
+  isz_fifo #(
+      .T    (pidx_t),
+      .DEPTH(RECLAIM_CREDITS)
+  ) u_desc_free_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(desc_free_in_valid),
+      .s_ready(desc_free_in_ready),
+      .s_data (desc_free_in),
+      .m_valid(desc_free_valid),
+      .m_ready(desc_free_ready),
+      .m_data (desc_free_idx),
+      .level  (unused_desc_free_level)
+  );
+
+  assign desc_free_popped = desc_free_valid && desc_free_ready;
 
   // ULP requests
   isz_txn_request #(
@@ -485,6 +549,9 @@ module isz_txn #(
       .wake_valid     (wake_in_valid[0]),
       .wake_data      (wake_in[0]),
       .wake_popped    (wake_popped[0]),
+      .arm_valid      (arm_in_valid[2]),
+      .arm_data       (arm_in[2]),
+      .arm_popped     (arm_popped[2]),
       .free_valid     (itt_free_in_valid[0]),
       .free_data      (itt_free_in[0]),
       .free_popped    (itt_free_popped[0])
@@ -587,7 +654,24 @@ module isz_txn #(
       .free_popped  (ttt_free_popped[1])
   );
 
-  // RNR and reclaim timer fires
+  // Hand each timer fire to its engine
+  logic rnr_fire_valid;
+  logic rnr_fire_ready;
+  logic reclaim_fire_valid;
+  logic reclaim_fire_ready;
+
+  assign rnr_fire_valid     = fire_valid && fire_kind == TK_RNR;
+  assign reclaim_fire_valid = fire_valid && fire_kind == TK_RECLAIM;
+
+  always_comb begin
+    case (fire_kind)
+      TK_RNR:     fire_ready = rnr_fire_ready;
+      TK_RECLAIM: fire_ready = reclaim_fire_ready;
+      default:    fire_ready = init_done;
+    endcase
+  end
+
+  // RNR timer fires
   logic rnr_stale;
 
   isz_txn_rnr #(
@@ -598,10 +682,9 @@ module isz_txn #(
       .rst_n        (rst_n),
       .init_done    (init_done),
       .now          (now),
-      .fire_valid   (fire_valid),
-      .fire_ready   (fire_ready),
+      .fire_valid   (rnr_fire_valid),
+      .fire_ready   (rnr_fire_ready),
       .fire_conn    (fire_conn),
-      .fire_kind    (fire_kind),
       .acq_valid    (engine_acq_valid[E_RNR]),
       .acq_ready    (engine_acq_ready[E_RNR]),
       .acq_conn     (engine_acq_conn[E_RNR]),
@@ -638,6 +721,85 @@ module isz_txn #(
       .stale        (rnr_stale)
   );
 
+  // Teardown and reclaim walks
+  logic reclaim_stale;
+
+  isz_txn_reclaim #(
+      .cpl_t         (cpl_t),
+      .OUTPUT_CREDITS(RECLAIM_CREDITS),
+      .ARM_CREDITS   (RECLAIM_CREDITS)
+  ) u_reclaim (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (init_done),
+      .now             (now),
+      .params          (params),
+      .teardown_valid  (teardown_valid),
+      .teardown_ready  (teardown_ready),
+      .teardown_conn   (teardown_conn),
+      .reclaim_valid   (reclaim_valid),
+      .reclaim_ready   (reclaim_ready),
+      .reclaim_conn    (reclaim_conn),
+      .fire_valid      (reclaim_fire_valid),
+      .fire_ready      (reclaim_fire_ready),
+      .fire_conn       (fire_conn),
+      .acq_valid       (engine_acq_valid[E_RECLAIM]),
+      .acq_ready       (engine_acq_ready[E_RECLAIM]),
+      .acq_conn        (engine_acq_conn[E_RECLAIM]),
+      .gnt_valid       (engine_gnt_valid[E_RECLAIM]),
+      .gnt_conn        (gnt_conn),
+      .gnt_ctx         (gnt_ctx),
+      .rel_valid       (engine_rel_valid[E_RECLAIM]),
+      .rel_ready       (engine_rel_ready[E_RECLAIM]),
+      .rel_conn        (engine_rel_conn[E_RECLAIM]),
+      .rel_mask        (engine_rel_mask[E_RECLAIM]),
+      .rel_ctl         (reclaim_rel_ctl),
+      .rel_snd         (reclaim_rel_snd),
+      .rel_rcv         (reclaim_rel_rcv),
+      .rel_txn         (engine_rel_txn[E_RECLAIM]),
+      .itt_valid       (reclaim_itt_valid),
+      .itt_ready       (reclaim_itt_ready),
+      .itt_idx         (reclaim_itt_idx),
+      .itt_rsp_valid   (itt_rsp_valid),
+      .itt_rsp_rdata   (itt_rsp_rdata),
+      .ttt_valid       (engine_ttt_valid[T_RECLAIM]),
+      .ttt_ready       (ttt_pick[T_RECLAIM] && ttt_req_ready),
+      .ttt_write       (engine_ttt_write[T_RECLAIM]),
+      .ttt_idx         (engine_ttt_idx[T_RECLAIM]),
+      .ttt_mask        (engine_ttt_mask[T_RECLAIM]),
+      .ttt_wdata       (engine_ttt_wdata[T_RECLAIM]),
+      .ttt_rsp_valid   (ttt_rsp_valid),
+      .ttt_rsp_rdata   (ttt_rsp_rdata),
+      .desc_valid      (desc_req_valid),
+      .desc_ready      (desc_req_ready),
+      .desc_idx        (desc_req_idx),
+      .desc_rsp_valid  (desc_rsp_valid),
+      .desc_rsp_rdata  (desc_rsp_rdata),
+      .cpl_valid       (cpl_in_valid[3]),
+      .cpl_data        (cpl_in[3]),
+      .cpl_popped      (cpl_popped[3]),
+      .itt_free_valid  (itt_free_in_valid[2]),
+      .itt_free_data   (itt_free_in[2]),
+      .itt_free_popped (itt_free_popped[2]),
+      .ttt_free_valid  (ttt_free_in_valid[2]),
+      .ttt_free_data   (ttt_free_in[2]),
+      .ttt_free_popped (ttt_free_popped[2]),
+      .desc_free_valid (desc_free_in_valid),
+      .desc_free_data  (desc_free_in),
+      .desc_free_popped(desc_free_popped),
+      .arm_valid       (arm_in_valid[3]),
+      .arm_data        (arm_in[3]),
+      .arm_popped      (arm_popped[3]),
+      .errq_valid      (errq_valid),
+      .errq            (errq),
+      .stale           (reclaim_stale)
+  );
+
+  // The walk only reads descriptors
+  assign desc_req_write = 1'b0;
+  assign desc_req_mask  = '0;
+  assign desc_req_wdata = '0;
+
   // Completion walk for the loss unit
   isz_txn_complete #(
       .cpl_t         (cpl_t),
@@ -669,20 +831,23 @@ module isz_txn #(
       .free_popped  (itt_free_popped[1])
   );
 
-  // Counters
+  // Counters. Two stale fires in one cycle are counted over two cycles.
+  logic [1:0] stale_timers;
+  logic [1:0] stale_timers_next;
+
+  assign stale_timers_next = stale_timers + 2'(rnr_stale) + 2'(reclaim_stale);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt <= '0;
+      cnt          <= '0;
+      stale_timers <= '0;
     end else begin
       cnt                   <= '0;
       cnt[CNT_STALE_ANSWER] <= answer_stale;
-      cnt[CNT_STALE_TIMER]  <= rnr_stale;
+      cnt[CNT_STALE_TIMER]  <= stale_timers_next != '0;
+      stale_timers          <= stale_timers_next - 2'(stale_timers_next != '0);
     end
   end
-
-  // Reclaim is not reported yet, so the error queue stays idle
-  assign errq_valid = 1'b0;
-  assign errq       = '0;
 
   // Entries the receive processor holds in the shared queues
   logic [RX_COUNT_W-1:0] rxd_held;
@@ -724,7 +889,11 @@ module isz_txn #(
 
   a_ready_after_init :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !init_done |-> !req_ready && !rsp_ready && !held_ready && !cw_req_ready && !fire_ready);
+      !init_done |-> !req_ready && !rsp_ready && !held_ready && !cw_req_ready && !fire_ready &&
+      !teardown_ready && !reclaim_ready);
+
+  a_desc_free_room :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_free_in_valid |-> desc_free_in_ready);
 
   a_completion_walk_conn :
   assert property (@(posedge clk) disable iff (!rst_n) cw_req_valid |-> 32'(cw_req_conn) < CFG.conns);

@@ -46,6 +46,9 @@ module isz_txn_request #(
     output logic                                         wake_valid,
     output isz_pkg::wake_t                               wake_data,
     input  logic                                         wake_popped,
+    output logic                                         arm_valid,
+    output isz_pkg::arm_t                                arm_data,
+    input  logic                                         arm_popped,
     output logic                                         free_valid,
     output logic               [      isz_pkg::POOL_W:0] free_data,
     input  logic                                         free_popped
@@ -93,9 +96,11 @@ module isz_txn_request #(
   logic [CREDIT_W-1:0] cpl_credits;
   logic [CREDIT_W-1:0] wake_credits;
   logic [CREDIT_W-1:0] free_credits;
+  logic [CREDIT_W-1:0] arm_credits;
   logic                credits_ok;
 
-  assign credits_ok = cpl_credits != '0 && wake_credits != '0 && free_credits != '0;
+  assign credits_ok = cpl_credits != '0 && wake_credits != '0 && free_credits != '0 &&
+                      arm_credits != '0;
 
   // Accept a request with its ITT entry
   logic accept;
@@ -185,6 +190,8 @@ module isz_txn_request #(
   job_t                   job;
   lock_ctx_t              lock;
   t1_t                    start_time;
+  logic      [    T1_W:0] reclaim_sum;
+  logic      [  T1_W-1:0] reclaim_high;
   logic      [WRITES-1:0] written;
   logic      [WRITES-1:0] write_pick;
   logic      [WRITES-1:0] write_left;
@@ -192,6 +199,8 @@ module isz_txn_request #(
   logic                   releasing;
   job_t                   release_job;
   logic                   release_active;
+  logic                   release_arm;
+  time_t                  release_deadline;
   ctx_txn_t               release_txn;
   logic                   finish;
 
@@ -219,9 +228,11 @@ module isz_txn_request #(
 
   always_ff @(posedge clk) begin
     if (load) begin
-      job        <= pending_job;
-      lock       <= granted_ctx;
-      start_time <= now[T1_W-1:0];
+      job          <= pending_job;
+      lock         <= granted_ctx;
+      start_time   <= now[T1_W-1:0];
+      reclaim_sum  <= {1'b0, now[T1_W-1:0]} + {1'b0, params.reclaim_timeout_ns};
+      reclaim_high <= now[TIME_W-1:T1_W];
     end
   end
 
@@ -312,26 +323,33 @@ module isz_txn_request #(
 
   always_ff @(posedge clk) begin
     if (handoff) begin
-      release_job    <= job;
-      release_active <= active;
-      release_txn    <= txn_next;
+      release_job      <= job;
+      release_active   <= active;
+      release_txn      <= txn_next;
+      // The first entry of an empty connection starts the reclaim timer
+      release_arm      <= active && !lock.txn.itt_list.valid && !lock.txn.ttt_list.valid;
+      release_deadline <= {reclaim_high + T1_W'(reclaim_sum[T1_W]), reclaim_sum[T1_W-1:0]};
     end
   end
 
   // Release once every write is accepted
-  assign rel_valid      = releasing;
-  assign rel_conn       = release_job.req.conn;
-  assign rel_mask       = release_active ? seg_mask_t'(1 << SEG_TXN) : '0;
-  assign rel_txn        = release_txn;
-  assign finish         = rel_valid && rel_ready;
+  assign rel_valid         = releasing;
+  assign rel_conn          = release_job.req.conn;
+  assign rel_mask          = release_active ? seg_mask_t'(1 << SEG_TXN) : '0;
+  assign rel_txn           = release_txn;
+  assign finish            = rel_valid && rel_ready;
 
   // Wake the scheduler, or complete a request on an inactive connection
-  assign wake_valid     = finish && release_active;
-  assign wake_data.conn = release_job.req.conn;
-  assign wake_data.ack  = 1'b0;
-  assign cpl_valid      = finish && !release_active;
-  assign free_valid     = finish && !release_active;
-  assign free_data      = {release_job.req.op == OP_PULL, release_job.idx};
+  assign wake_valid        = finish && release_active;
+  assign wake_data.conn    = release_job.req.conn;
+  assign wake_data.ack     = 1'b0;
+  assign cpl_valid         = finish && !release_active;
+  assign arm_valid         = finish && release_arm;
+  assign arm_data.id       = {release_job.req.conn, TK_RECLAIM};
+  assign arm_data.cancel   = 1'b0;
+  assign arm_data.deadline = release_deadline;
+  assign free_valid        = finish && !release_active;
+  assign free_data         = {release_job.req.op == OP_PULL, release_job.idx};
 
   always_comb begin
     cpl_data        = '0;
@@ -348,6 +366,7 @@ module isz_txn_request #(
       cpl_credits  <= FULL_CREDITS;
       wake_credits <= FULL_CREDITS;
       free_credits <= FULL_CREDITS;
+      arm_credits  <= FULL_CREDITS;
     end else begin
       cpl_credits <= cpl_credits - CREDIT_W'(accept) + CREDIT_W'(cpl_popped) +
           CREDIT_W'(finish && release_active);
@@ -355,13 +374,15 @@ module isz_txn_request #(
           CREDIT_W'(finish && !release_active);
       free_credits <= free_credits - CREDIT_W'(accept) + CREDIT_W'(free_popped) +
           CREDIT_W'(finish && release_active);
+      arm_credits <= arm_credits - CREDIT_W'(accept) + CREDIT_W'(arm_popped) +
+          CREDIT_W'(finish && !release_arm);
     end
   end
 
   // Fields this engine leaves alone
   logic unused_fields;
 
-  assign unused_fields = ^{now[TIME_W-1:T1_W], params, gnt_ctx, lock.conn, queue.head};
+  assign unused_fields = ^{params, gnt_ctx, lock.conn, queue.head};
 
 `ifndef SYNTHESIS
   a_acquire_held :
@@ -394,7 +415,7 @@ module isz_txn_request #(
   a_credits_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_credits <= FULL_CREDITS && wake_credits <= FULL_CREDITS &&
-      free_credits <= FULL_CREDITS);
+      free_credits <= FULL_CREDITS && arm_credits <= FULL_CREDITS);
 
   a_alloc_taken_with_request :
   assert property (@(posedge clk) disable iff (!rst_n)

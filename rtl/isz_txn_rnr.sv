@@ -5,54 +5,53 @@ module isz_txn_rnr #(
     parameter int OUTPUT_CREDITS = 2,
     localparam int CREDIT_W = $clog2(OUTPUT_CREDITS + 1)
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic                                           init_done,
-    input  isz_pkg::time_t                                 now,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         init_done,
+    input  isz_pkg::time_t                               now,
     // Timer fires
-    input  logic                                           fire_valid,
-    output logic                                           fire_ready,
-    input  isz_pkg::conn_t                                 fire_conn,
-    input  isz_pkg::timer_kind_e                           fire_kind,
+    input  logic                                         fire_valid,
+    output logic                                         fire_ready,
+    input  isz_pkg::conn_t                               fire_conn,
     // Context lock
-    output logic                                           acq_valid,
-    input  logic                                           acq_ready,
-    output isz_pkg::conn_t                                 acq_conn,
-    input  logic                                           gnt_valid,
-    input  isz_pkg::conn_t                                 gnt_conn,
-    input  isz_pkg::ctx_t                                  gnt_ctx,
-    output logic                                           rel_valid,
-    input  logic                                           rel_ready,
-    output isz_pkg::conn_t                                 rel_conn,
-    output isz_pkg::seg_mask_t                             rel_mask,
-    output isz_pkg::ctx_txn_t                              rel_txn,
+    output logic                                         acq_valid,
+    input  logic                                         acq_ready,
+    output isz_pkg::conn_t                               acq_conn,
+    input  logic                                         gnt_valid,
+    input  isz_pkg::conn_t                               gnt_conn,
+    input  isz_pkg::ctx_t                                gnt_ctx,
+    output logic                                         rel_valid,
+    input  logic                                         rel_ready,
+    output isz_pkg::conn_t                               rel_conn,
+    output isz_pkg::seg_mask_t                           rel_mask,
+    output isz_pkg::ctx_txn_t                            rel_txn,
     // ITT reads
-    output logic                                           itt_valid,
-    input  logic                                           itt_ready,
-    output isz_pkg::pidx_t                                 itt_idx,
-    input  logic                                           itt_rsp_valid,
-    input  isz_pkg::itt_t                                  itt_rsp_rdata,
+    output logic                                         itt_valid,
+    input  logic                                         itt_ready,
+    output isz_pkg::pidx_t                               itt_idx,
+    input  logic                                         itt_rsp_valid,
+    input  isz_pkg::itt_t                                itt_rsp_rdata,
     // TTT access
-    output logic                                           ttt_valid,
-    input  logic                                           ttt_ready,
-    output logic                                           ttt_write,
-    output isz_pkg::pidx_t                                 ttt_idx,
-    output logic                 [isz_pkg::TTT_GROUPS-1:0] ttt_mask,
-    output isz_pkg::ttt_t                                  ttt_wdata,
-    input  logic                                           ttt_rsp_valid,
-    input  isz_pkg::ttt_t                                  ttt_rsp_rdata,
+    output logic                                         ttt_valid,
+    input  logic                                         ttt_ready,
+    output logic                                         ttt_write,
+    output isz_pkg::pidx_t                               ttt_idx,
+    output logic               [isz_pkg::TTT_GROUPS-1:0] ttt_mask,
+    output isz_pkg::ttt_t                                ttt_wdata,
+    input  logic                                         ttt_rsp_valid,
+    input  isz_pkg::ttt_t                                ttt_rsp_rdata,
     // Output queues
-    output logic                                           dlv_valid,
-    output dlv_t                                           dlv_data,
-    input  logic                                           dlv_popped,
-    output logic                                           wake_valid,
-    output isz_pkg::wake_t                                 wake_data,
-    input  logic                                           wake_popped,
-    output logic                                           arm_valid,
-    output isz_pkg::arm_t                                  arm_data,
-    input  logic                                           arm_popped,
-    // Stale and dropped fires
-    output logic                                           stale
+    output logic                                         dlv_valid,
+    output dlv_t                                         dlv_data,
+    input  logic                                         dlv_popped,
+    output logic                                         wake_valid,
+    output isz_pkg::wake_t                               wake_data,
+    input  logic                                         wake_popped,
+    output logic                                         arm_valid,
+    output isz_pkg::arm_t                                arm_data,
+    input  logic                                         arm_popped,
+    // Stale fires
+    output logic                                         stale
 );
 
   import isz_pkg::*;
@@ -85,13 +84,9 @@ module isz_txn_rnr #(
   conn_t queued_conn;
   logic queue_ready;
   logic start;
-  logic reclaim_drop;
   logic [1:0] unused_level;
 
-  assign fire_ready   = init_done && (fire_kind != TK_RNR || queue_ready);
-
-  // Count and drop reclaim fires
-  assign reclaim_drop = fire_valid && fire_ready && fire_kind != TK_RNR;
+  assign fire_ready = init_done && queue_ready;
 
   isz_fifo #(
       .T    (conn_t),
@@ -99,7 +94,7 @@ module isz_txn_rnr #(
   ) u_fires (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(fire_valid && init_done && fire_kind == TK_RNR),
+      .s_valid(fire_valid && init_done),
       .s_ready(queue_ready),
       .s_data (fire_conn),
       .m_valid(queued_valid),
@@ -361,7 +356,7 @@ module isz_txn_rnr #(
   assign arm_data.id       = {conn, TK_RNR};
   assign arm_data.cancel   = 1'b0;
   assign arm_data.deadline = deadline_of(candidate_due, now);
-  assign stale             = reclaim_drop || (finish && found_stale);
+  assign stale             = finish && found_stale;
 
   // Reserve at start, return on pop or when unused
   always_ff @(posedge clk or negedge rst_n) begin

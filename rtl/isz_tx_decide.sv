@@ -1,0 +1,517 @@
+// Transmit event choice
+
+// Each stage reads only some fields of the context and the parameters
+// verilator lint_off UNUSEDSIGNAL
+module isz_tx_decide #(
+    parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
+    localparam int TAG_W = isz_tx_pkg::EVENT_W
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         init_done,
+    input  isz_pkg::time_t                               now,
+    input  isz_pkg::params_t                             params,
+    input  logic                     [isz_pkg::POOL_W:0] desc_level,
+    input  logic                                         event_valid,
+    output logic                                         event_ready,
+    input  isz_pkg::conn_t                               event_conn,
+    input  logic                                         event_ack,
+    input  logic                     [        TAG_W-1:0] event_tag,
+    input  logic                                         can_reserve_ack,
+    input  logic                                         can_reserve_data,
+    output logic                                         reserve_valid,
+    output logic                                         reserve_ack,
+    output logic                                         acq_valid,
+    input  logic                                         acq_ready,
+    output isz_pkg::conn_t                               acq_conn,
+    input  logic                                         gnt_valid,
+    input  isz_pkg::conn_t                               gnt_conn,
+    input  isz_pkg::ctx_t                                gnt_ctx,
+    output logic                                         rate_read_valid,
+    output isz_pkg::conn_t                               rate_read_conn,
+    input  isz_tx_pkg::rate_t                            rate_read,
+    input  isz_tx_pkg::pace_next_t                       pace_read,
+    input  logic                                         res_valid,
+    input  isz_tx_pkg::rate_result_t                     res,
+    output logic                                         mark_valid,
+    output isz_pkg::conn_t                               mark_conn,
+    output logic                                         itt_read_valid,
+    input  logic                                         itt_read_accept,
+    output isz_pkg::pidx_t                               itt_read_idx,
+    input  logic                                         itt_rsp_valid,
+    input  isz_pkg::itt_t                                itt_rsp_rdata,
+    output logic                                         ttt_read_valid,
+    input  logic                                         ttt_read_accept,
+    output isz_pkg::pidx_t                               ttt_read_idx,
+    input  logic                                         ttt_rsp_valid,
+    input  isz_pkg::ttt_t                                ttt_rsp_rdata,
+    output logic                                         desc_read_valid,
+    input  logic                                         desc_read_accept,
+    output isz_pkg::pidx_t                               desc_read_idx,
+    input  logic                                         desc_rsp_valid,
+    input  isz_pkg::desc_t                               desc_rsp_rdata,
+    output logic                                         build_valid,
+    input  logic                                         build_take,
+    output isz_tx_pkg::build_req_t                       build_req,
+    output isz_pkg::itt_t                                build_rnr,
+    output isz_pkg::itt_t                                build_candidate,
+    output isz_pkg::ttt_t                                build_ttt,
+    output isz_pkg::desc_t                               build_desc
+);
+
+  // verilator lint_on UNUSEDSIGNAL
+  import isz_pkg::*;
+  import isz_tx_pkg::*;
+
+  localparam int PTR_W = TAG_W + 1;
+  localparam psn_t DATA_LIMIT = psn_t'(CFG.data_window);
+  localparam psn_t REQUEST_LIMIT = psn_t'(CFG.req_window);
+  localparam int CWND_FRAC_W = isz_rue_pkg::CWND_FRAC_W;
+  localparam int CWND_INT_W = CWND_W - CWND_FRAC_W;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [TAG_W-1:0] index_t;
+
+  function automatic logic [7:0] popcount(logic [DATA_WIN-1:0] bits);
+    logic [7:0] count;
+    count = '0;
+    for (int i = 0; i < DATA_WIN; i++) count = count + 8'(bits[i]);
+    return count;
+  endfunction
+
+  // Keep the segments the event may use, with the window arithmetic done early
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic event_ctx_t take_ctx(ctx_t ctx);
+    event_ctx_t taken;
+    taken.ctl           = ctx.ctl;
+    taken.snd           = ctx.snd;
+    taken.txn           = ctx.txn;
+    taken.rcv           = ctx.rcv;
+    taken.rwin          = ctx.rwin;
+    taken.peer_ack_base = ctx.peer.ack_base;
+    taken.data_used     = ctx.snd.next_psn - ctx.peer.ack_base;
+    taken.request_used  = ctx.snd.next_req_psn - ctx.peer.req_base;
+    taken.unreported    = ctx.snd.next_psn - ctx.peer.rcv_base;
+    taken.reported      = popcount(ctx.peer.rcv_bitmap);
+    return taken;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Event slots, used in acquire order
+  logic       [EVENTS-1:0] slot_ack;
+  index_t                  slot_tag    [EVENTS];
+  conn_t                   slot_conn   [EVENTS];
+  event_ctx_t              slot_ctx    [EVENTS];
+  rate_t                   slot_rate   [EVENTS];
+  pace_next_t              slot_pace   [EVENTS];
+  plan_t                   slot_plan   [EVENTS];
+  logic       [EVENTS-1:0] slot_loaded;
+
+  ptr_t                    alloc_ptr;
+  ptr_t                    grant_ptr;
+  ptr_t                    plan_ptr;
+  ptr_t                    read_ptr;
+  ptr_t                    build_ptr;
+
+  index_t                  alloc_index;
+  index_t                  grant_index;
+  index_t                  plan_index;
+  index_t                  read_index;
+  index_t                  build_index;
+
+  assign alloc_index = alloc_ptr[TAG_W-1:0];
+  assign grant_index = grant_ptr[TAG_W-1:0];
+  assign plan_index  = plan_ptr[TAG_W-1:0];
+  assign read_index  = read_ptr[TAG_W-1:0];
+  assign build_index = build_ptr[TAG_W-1:0];
+
+  // Acquire with the output slots reserved
+  logic acq_fire;
+  logic event_fire;
+  logic slot_free;
+  logic reserve_ok;
+
+  assign slot_free     = ptr_t'(alloc_ptr - build_ptr) < ptr_t'(EVENTS);
+  assign reserve_ok    = event_ack ? can_reserve_ack : can_reserve_data;
+  assign acq_fire      = acq_valid && acq_ready;
+  assign event_ready   = init_done && slot_free && (!acq_valid || acq_ready) && reserve_ok;
+  assign event_fire    = event_valid && event_ready;
+  assign reserve_valid = event_fire;
+  assign reserve_ack   = event_ack;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_valid <= 1'b0;
+      acq_conn  <= '0;
+    end else if (event_fire) begin
+      acq_valid <= 1'b1;
+      acq_conn  <= event_conn;
+    end else if (acq_fire) begin
+      acq_valid <= 1'b0;
+    end
+  end
+
+  // Take the grant and read the rate table
+  logic   loading;
+  index_t loading_index;
+  rate_t  fresh_rate;
+
+  assign rate_read_valid = gnt_valid;
+  assign rate_read_conn  = gnt_conn;
+  assign fresh_rate      = res_valid && res.conn == slot_conn[loading_index] ? res.rate : rate_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loading       <= 1'b0;
+      loading_index <= '0;
+    end else begin
+      loading       <= gnt_valid;
+      loading_index <= grant_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_fire) begin
+      slot_ack[alloc_index]  <= event_ack;
+      slot_tag[alloc_index]  <= event_tag;
+      slot_conn[alloc_index] <= event_conn;
+    end
+    if (gnt_valid) slot_ctx[grant_index] <= take_ctx(gnt_ctx);
+
+    // Follow rate results until the plan is made
+    for (int k = 0; k < EVENTS; k++) begin
+      if (slot_loaded[k] && res_valid && res.conn == slot_conn[k]) slot_rate[k] <= res.rate;
+    end
+    if (loading) begin
+      slot_rate[loading_index] <= fresh_rate;
+      slot_pace[loading_index] <= pace_read;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_loaded <= '0;
+    end else begin
+      if (event_fire) slot_loaded[alloc_index] <= 1'b0;
+      if (loading) slot_loaded[loading_index] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ptr <= '0;
+      grant_ptr <= '0;
+    end else begin
+      if (event_fire) alloc_ptr <= alloc_ptr + 1'b1;
+      if (gnt_valid) grant_ptr <= grant_ptr + 1'b1;
+    end
+  end
+
+  // Plan the event from its context and rate entry
+  logic       plan_ready;
+  logic       plan_ack;
+  // verilator lint_off UNUSEDSIGNAL
+  event_ctx_t plan_ctx;
+  // verilator lint_on UNUSEDSIGNAL
+  rate_t      plan_rate;
+  pace_next_t plan_pace;
+  plan_t      plan;
+  t1_t        now_low;
+
+  assign now_low = now[T1_W-1:0];
+  assign plan_ready = plan_ptr != grant_ptr &&
+                      (slot_loaded[plan_index] || (loading && loading_index == plan_index));
+  assign plan_ack = slot_ack[plan_index];
+  assign plan_ctx = slot_ctx[plan_index];
+  assign plan_rate = slot_loaded[plan_index] ? slot_rate[plan_index] : fresh_rate;
+  assign plan_pace = slot_loaded[plan_index] ? slot_pace[plan_index] : pace_read;
+
+  logic                  active;
+  logic                  rate_current;
+  logic                  pace_current;
+  t1_t                   pace_ahead;
+  logic [CWND_INT_W-1:0] cwnd_packets;
+  logic [CWND_INT_W-1:0] cwnd_limit;
+  logic [     PSN_W+1:0] cwnd_room;
+  logic                  data_open;
+  logic                  request_open;
+  logic                  cwnd_open;
+  logic                  reserve_open;
+  logic                  pull_data_ok;
+  logic                  pull_req_ok;
+  logic                  push_ok;
+  logic                  data_waiting;
+
+  assign active = plan_ctx.ctl.state == CONN_ACTIVE;
+  assign rate_current = plan_rate.valid && plan_rate.gen == plan_ctx.ctl.gen;
+
+  // A pacing time left by an earlier generation or long past counts as now
+  assign pace_ahead = plan_pace.due - now_low;
+  assign pace_current = plan_pace.gen == plan_ctx.ctl.gen && pace_ahead != '0 &&
+                        pace_ahead[T1_W-1:PACE_AHEAD_W] == '0;
+
+  // Until a result arrives the connection has no cwnd limit and no pacing
+  assign cwnd_packets = plan_rate.cwnd[CWND_W-1:CWND_FRAC_W];
+  assign cwnd_limit = cwnd_packets == '0 ? CWND_INT_W'(1) : cwnd_packets;
+  assign cwnd_room    = (PSN_W + 2)'(plan_ctx.unreported) - (PSN_W + 2)'(plan_ctx.reported) -
+                        (PSN_W + 2)'(cwnd_limit);
+  assign cwnd_open = !rate_current || plan_rate.paced || cwnd_room[PSN_W+1];
+
+  assign data_open = plan_ctx.data_used < DATA_LIMIT;
+  assign request_open = plan_ctx.request_used < REQUEST_LIMIT;
+  assign reserve_open = desc_level > params.desc_req_reserve;
+  assign data_waiting = plan_ctx.txn.pull_data_q.valid || plan_ctx.txn.push_q.valid;
+  assign pull_data_ok = plan_ctx.txn.pull_data_q.valid && data_open && cwnd_open;
+  assign pull_req_ok = plan_ctx.txn.pull_q.valid && request_open && reserve_open;
+  assign push_ok = plan_ctx.txn.push_q.valid && data_open && cwnd_open;
+
+  always_comb begin
+    plan              = '0;
+    plan.ack_path     = ACK_NONE;
+    plan.data_path    = DATA_NONE;
+    plan.candidate    = CAND_NONE;
+    plan.paced        = rate_current && plan_rate.paced;
+    plan.release_time = pace_current ? plan_pace.due : now_low;
+    plan.interval     = plan_rate.interval;
+
+    if (plan_ack) begin
+      // ACK class: owed NACKs, the NACK list, the ACK, then the query
+      if (!active) plan.ack_path = ACK_NONE;
+      else if (plan_ctx.rcv.oow_owed) plan.ack_path = ACK_NACK_OOW;
+      else if (plan_ctx.rcv.order_wait_owed) plan.ack_path = ACK_NACK_ORDER;
+      else if (plan_ctx.rcv.none_pending_owed) plan.ack_path = ACK_NACK_NONE;
+      else if (plan_ctx.rcv.nack_cursor_valid) plan.ack_path = ACK_NACK_CURSOR;
+      else if (plan_ctx.rcv.ack_owed || plan_ctx.rcv.unacked != '0) plan.ack_path = ACK_BITMAP;
+      else if (plan_ctx.snd.query_pending) plan.ack_path = ACK_QUERY;
+    end else if (active) begin
+      plan.window_blocked = (data_waiting && !data_open) ||
+                            (plan_ctx.txn.pull_q.valid && !request_open);
+      plan.cwnd_blocked = data_waiting && data_open && !cwnd_open;
+      plan.reserve_blocked = plan_ctx.txn.pull_q.valid && request_open && !reserve_open;
+
+      // Data class: retransmit, pull data, then the send queues
+      if (plan.paced && pace_current && pace_ahead > t1_t'(PACE_LEAD_NS)) begin
+        plan.data_path = DATA_PACED;
+      end else if (plan_ctx.snd.retx.valid) begin
+        plan.data_path = DATA_RETX;
+      end else if (pull_data_ok) begin
+        plan.data_path = DATA_PULL_DATA;
+      end else if (plan_ctx.txn.rnr_q.valid || pull_req_ok || push_ok) begin
+        plan.data_path = DATA_QUEUES;
+        plan.rnr_read  = plan_ctx.txn.rnr_q.valid;
+        plan.candidate = pull_req_ok ? CAND_PULL_REQ : push_ok ? CAND_PUSH : CAND_NONE;
+      end
+    end
+  end
+
+  assign mark_valid = plan_ready && !plan_ack && plan.cwnd_blocked && plan.data_path != DATA_PACED;
+  assign mark_conn  = slot_conn[plan_index];
+
+  always_ff @(posedge clk) begin
+    if (plan_ready) slot_plan[plan_index] <= plan;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) plan_ptr <= '0;
+    else if (plan_ready) plan_ptr <= plan_ptr + 1'b1;
+  end
+
+  // Issue pool reads. The send queue head is read along with the RNR queue
+  // head, because only the entry tells whether the RNR head is due.
+  typedef struct packed {
+    logic desc;
+    logic ttt;
+    logic rnr;
+    logic candidate;
+  } reads_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic reads_t reads_of(logic ack, plan_t p);
+    reads_t reads;
+    reads.desc      = !ack && p.data_path == DATA_RETX;
+    reads.ttt       = ack ? p.ack_path == ACK_NACK_CURSOR : p.data_path == DATA_PULL_DATA;
+    reads.rnr       = !ack && p.data_path == DATA_QUEUES && p.rnr_read;
+    reads.candidate = !ack && p.data_path == DATA_QUEUES && p.candidate != CAND_NONE;
+    return reads;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic       read_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  event_ctx_t read_ctx;
+  // verilator lint_on UNUSEDSIGNAL
+  plan_t      read_plan;
+  reads_t     read_need;
+  reads_t     read_done;
+  reads_t     read_done_next;
+  logic       read_rnr_now;
+  logic       rnr_credit;
+  logic       candidate_credit;
+  logic       ttt_credit;
+  logic       desc_credit;
+  logic       rnr_issue;
+  logic       candidate_issue;
+  logic       read_finished;
+
+  assign read_ready = read_ptr != plan_ptr;
+  assign read_ctx = slot_ctx[read_index];
+  assign read_plan = slot_plan[read_index];
+  assign read_need = reads_of(slot_ack[read_index], read_plan);
+  assign read_rnr_now = read_need.rnr && !read_done.rnr;
+
+  assign desc_read_valid = read_ready && read_need.desc && !read_done.desc && desc_credit;
+  assign desc_read_idx = read_ctx.snd.retx.head;
+  assign ttt_read_valid = read_ready && read_need.ttt && !read_done.ttt && ttt_credit;
+  assign ttt_read_idx    = slot_ack[read_index] ? read_ctx.rcv.nack_cursor :
+                                                  read_ctx.txn.pull_data_q.head;
+  assign itt_read_valid  = read_ready && (read_rnr_now ? rnr_credit :
+                           read_need.candidate && !read_done.candidate && candidate_credit);
+  assign itt_read_idx    = read_rnr_now ? read_ctx.txn.rnr_q.head :
+                           read_plan.candidate == CAND_PULL_REQ ? read_ctx.txn.pull_q.head :
+                                                                  read_ctx.txn.push_q.head;
+  assign rnr_issue = itt_read_accept && read_rnr_now;
+  assign candidate_issue = itt_read_accept && !read_rnr_now;
+
+  always_comb begin
+    read_done_next           = read_done;
+    read_done_next.desc      = read_done.desc || desc_read_accept;
+    read_done_next.ttt       = read_done.ttt || ttt_read_accept;
+    read_done_next.rnr       = read_done.rnr || rnr_issue;
+    read_done_next.candidate = read_done.candidate || candidate_issue;
+  end
+
+  assign read_finished = read_ready && (read_done_next | ~read_need) == '1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ptr  <= '0;
+      read_done <= '0;
+    end else if (read_finished) begin
+      read_ptr  <= read_ptr + 1'b1;
+      read_done <= '0;
+    end else begin
+      read_done <= read_done_next;
+    end
+  end
+
+  // Route ITT responses by the order of their reads
+  logic [1:0] itt_is_rnr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) itt_is_rnr <= '0;
+    else itt_is_rnr <= {itt_is_rnr[0], rnr_issue};
+  end
+
+  logic   build_ready;
+  logic   rnr_valid;
+  logic   candidate_valid;
+  logic   ttt_valid;
+  logic   desc_valid;
+  reads_t build_need;
+
+  isz_tx_response #(
+      .T    (itt_t),
+      .DEPTH(2)
+  ) u_rnr_response (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .issue  (rnr_issue),
+      .credit (rnr_credit),
+      .s_valid(itt_rsp_valid && itt_is_rnr[1]),
+      .s_data (itt_rsp_rdata),
+      .m_valid(rnr_valid),
+      .m_ready(build_take && build_need.rnr),
+      .m_data (build_rnr)
+  );
+
+  isz_tx_response #(
+      .T    (itt_t),
+      .DEPTH(2)
+  ) u_candidate_response (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .issue  (candidate_issue),
+      .credit (candidate_credit),
+      .s_valid(itt_rsp_valid && !itt_is_rnr[1]),
+      .s_data (itt_rsp_rdata),
+      .m_valid(candidate_valid),
+      .m_ready(build_take && build_need.candidate),
+      .m_data (build_candidate)
+  );
+
+  isz_tx_response #(
+      .T    (ttt_t),
+      .DEPTH(2)
+  ) u_ttt_response (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .issue  (ttt_read_accept),
+      .credit (ttt_credit),
+      .s_valid(ttt_rsp_valid),
+      .s_data (ttt_rsp_rdata),
+      .m_valid(ttt_valid),
+      .m_ready(build_take && build_need.ttt),
+      .m_data (build_ttt)
+  );
+
+  isz_tx_response #(
+      .T    (desc_t),
+      .DEPTH(2)
+  ) u_desc_response (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .issue  (desc_read_accept),
+      .credit (desc_credit),
+      .s_valid(desc_rsp_valid),
+      .s_data (desc_rsp_rdata),
+      .m_valid(desc_valid),
+      .m_ready(build_take && build_need.desc),
+      .m_data (build_desc)
+  );
+
+  // Hand the event over once its responses are in
+  assign build_ready = build_ptr != read_ptr;
+  assign build_need = reads_of(slot_ack[build_index], slot_plan[build_index]);
+  assign build_valid = build_ready && (!build_need.rnr || rnr_valid) &&
+                       (!build_need.candidate || candidate_valid) &&
+                       (!build_need.ttt || ttt_valid) && (!build_need.desc || desc_valid);
+
+  assign build_req.ack = slot_ack[build_index];
+  assign build_req.tag = slot_tag[build_index];
+  assign build_req.conn = slot_conn[build_index];
+  assign build_req.ctx = slot_ctx[build_index];
+  assign build_req.plan = slot_plan[build_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) build_ptr <= '0;
+    else if (build_take) build_ptr <= build_ptr + 1'b1;
+  end
+
+`ifndef SYNTHESIS
+  a_grant_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) gnt_valid |-> grant_ptr != alloc_ptr);
+
+  a_grant_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gnt_valid |-> gnt_conn == slot_conn[grant_index]);
+
+  a_take_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) build_take |-> build_valid);
+
+  a_slots_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) ptr_t'(alloc_ptr - build_ptr) <= ptr_t'(EVENTS));
+
+  a_acquire_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_valid && !acq_ready |=> acq_valid && $stable(
+      acq_conn
+  ));
+
+  a_one_itt_read_per_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rnr_issue && candidate_issue));
+
+  a_itt_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) itt_rsp_valid |-> $past(itt_read_accept, 2));
+`endif
+
+endmodule

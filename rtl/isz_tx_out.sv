@@ -1,0 +1,213 @@
+// Transmit output buffers
+
+module isz_tx_out (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    input  isz_pkg::time_t                now,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                          can_reserve_ack,
+    output logic                          can_reserve_data,
+    input  logic                          reserve_valid,
+    input  logic                          reserve_ack,
+    input  logic                          direct_valid,
+    input  isz_tx_pkg::tx_beat_t          direct_beat,
+    input  logic                          paced_valid,
+    input  isz_tx_pkg::tx_paced_t         paced_beat,
+    input  logic                          settle_valid,
+    input  logic                  [  1:0] settle_direct,
+    input  logic                          settle_release,
+    input  logic                          settle_arm,
+    input  logic                          arm_push,
+    input  isz_pkg::arm_t                 arm_entry,
+    output logic                          arm_valid,
+    input  logic                          arm_ready,
+    output isz_pkg::arm_t                 arm,
+    output logic                          tx_tvalid,
+    input  logic                          tx_tready,
+    output logic                  [255:0] tx_tdata,
+    output logic                          tx_tlast,
+    output logic                  [ 63:0] tx_tuser
+);
+
+  import isz_pkg::*;
+  import isz_tx_pkg::*;
+
+  localparam int DIRECT_W = $clog2(DIRECT_DEPTH + 1);
+  localparam int RELEASE_W = $clog2(RELEASE_DEPTH + 1);
+  localparam int ARM_DEPTH = isz_tx_pkg::EVENTS;
+  localparam int ARM_W = $clog2(ARM_DEPTH + 1);
+  localparam int COUNT_W = 8;
+
+  // Direct and release queues
+  logic                      direct_ready;
+  logic                      direct_head_valid;
+  tx_beat_t                  direct_head;
+  logic      [ DIRECT_W-1:0] direct_level;
+  logic                      direct_pop;
+  logic                      release_ready;
+  logic                      release_head_valid;
+  tx_paced_t                 release_head;
+  logic      [RELEASE_W-1:0] release_level;
+  logic                      release_pop;
+
+  isz_fifo #(
+      .T    (tx_beat_t),
+      .DEPTH(DIRECT_DEPTH)
+  ) u_direct (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(direct_valid),
+      .s_ready(direct_ready),
+      .s_data (direct_beat),
+      .m_valid(direct_head_valid),
+      .m_ready(direct_pop),
+      .m_data (direct_head),
+      .level  (direct_level)
+  );
+
+  isz_fifo #(
+      .T    (tx_paced_t),
+      .DEPTH(RELEASE_DEPTH)
+  ) u_release (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(paced_valid),
+      .s_ready(release_ready),
+      .s_data (paced_beat),
+      .m_valid(release_head_valid),
+      .m_ready(release_pop),
+      .m_data (release_head),
+      .level  (release_level)
+  );
+
+  // Timer requests
+  logic             arm_room;
+  logic [ARM_W-1:0] arm_level;
+
+  isz_fifo #(
+      .T    (arm_t),
+      .DEPTH(ARM_DEPTH)
+  ) u_arm (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(arm_push),
+      .s_ready(arm_room),
+      .s_data (arm_entry),
+      .m_valid(arm_valid),
+      .m_ready(arm_ready),
+      .m_data (arm),
+      .level  (arm_level)
+  );
+
+  // Count promised slots
+  logic [COUNT_W-1:0] direct_promised;
+  logic [COUNT_W-1:0] release_promised;
+  logic [COUNT_W-1:0] arm_promised;
+  logic [COUNT_W-1:0] direct_used;
+  logic [COUNT_W-1:0] release_used;
+  logic [COUNT_W-1:0] arm_used;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direct_promised  <= '0;
+      release_promised <= '0;
+      arm_promised     <= '0;
+    end else begin
+      direct_promised <= direct_promised
+          + (reserve_valid ? (reserve_ack ? COUNT_W'(2) : COUNT_W'(1)) : '0)
+          - COUNT_W'(direct_valid)
+          - (settle_valid ? COUNT_W'(settle_direct) : '0);
+      release_promised <= release_promised
+          + COUNT_W'(reserve_valid && !reserve_ack)
+          - COUNT_W'(paced_valid)
+          - COUNT_W'(settle_valid && settle_release);
+      arm_promised <= arm_promised
+          + COUNT_W'(reserve_valid && !reserve_ack)
+          - COUNT_W'(arm_push)
+          - COUNT_W'(settle_valid && settle_arm);
+    end
+  end
+
+  assign direct_used = COUNT_W'(direct_level) + direct_promised;
+  assign release_used = COUNT_W'(release_level) + release_promised;
+  assign can_reserve_ack = direct_used + COUNT_W'(2) <= COUNT_W'(DIRECT_DEPTH);
+  assign arm_used = COUNT_W'(arm_level) + arm_promised;
+  assign can_reserve_data = direct_used + COUNT_W'(1) <= COUNT_W'(DIRECT_DEPTH) &&
+                            release_used + COUNT_W'(1) <= COUNT_W'(RELEASE_DEPTH) &&
+                            arm_used + COUNT_W'(1) <= COUNT_W'(ARM_DEPTH);
+
+  // Pick due paced headers first, never inside a two-beat packet
+  logic     in_packet;
+  logic     release_due;
+  logic     pick_release;
+  logic     out_valid;
+  logic     out_ready;
+  tx_beat_t out_beat;
+  tx_beat_t stream_beat;
+
+  assign release_due = release_head_valid && t1_before_eq(release_head.due, now[T1_W-1:0]);
+  assign pick_release = !in_packet && release_due;
+  assign out_valid = pick_release || direct_head_valid;
+  assign out_beat = pick_release ?
+      '{data: release_head.data, last: 1'b1, user: release_head.user}
+      : direct_head;
+  assign release_pop = pick_release && out_ready;
+  assign direct_pop = !pick_release && direct_head_valid && out_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_packet <= 1'b0;
+    else if (direct_pop) in_packet <= !direct_head.last;
+  end
+
+  isz_skid #(
+      .T(tx_beat_t)
+  ) u_stream (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(out_valid),
+      .s_ready(out_ready),
+      .s_data (out_beat),
+      .m_valid(tx_tvalid),
+      .m_ready(tx_tready),
+      .m_data (stream_beat)
+  );
+
+  assign tx_tdata = stream_beat.data;
+  assign tx_tlast = stream_beat.last;
+  assign tx_tuser = stream_beat.user;
+
+`ifndef SYNTHESIS
+  a_direct_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) direct_valid |-> direct_ready);
+
+  a_release_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) paced_valid |-> release_ready);
+
+  a_arm_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_push |-> arm_room);
+
+  a_arm_promise_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_used <= COUNT_W'(ARM_DEPTH));
+
+  a_direct_promise_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) direct_used <= COUNT_W'(DIRECT_DEPTH));
+
+  a_release_promise_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) release_used <= COUNT_W'(RELEASE_DEPTH));
+
+  a_paced_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n) release_pop |-> t1_before_eq(
+      release_head.due, now[T1_W-1:0]
+  ));
+
+  a_stream_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_tvalid && !tx_tready |=> tx_tvalid && $stable(
+      tx_tdata
+  ) && $stable(
+      tx_tlast
+  ));
+`endif
+
+endmodule

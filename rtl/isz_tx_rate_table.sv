@@ -1,0 +1,144 @@
+// Scheduler rate table
+
+module isz_tx_rate_table #(
+    parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
+    localparam int CONNS = CFG.conns,
+    localparam int ADDR_W = $clog2(CONNS),
+    localparam int WAKE_DEPTH = 4
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    output logic                     rate_init_done,
+    input  logic                     res_valid,
+    input  isz_tx_pkg::rate_result_t res,
+    input  logic                     read_valid,
+    input  isz_pkg::conn_t           read_conn,
+    output isz_tx_pkg::rate_t        read_rate,
+    output isz_tx_pkg::pace_next_t   read_pace,
+    input  logic                     pace_write_valid,
+    input  isz_pkg::conn_t           pace_write_conn,
+    input  isz_tx_pkg::pace_next_t   pace_write,
+    input  logic                     mark_valid,
+    input  isz_pkg::conn_t           mark_conn,
+    output logic                     wake_valid,
+    input  logic                     wake_ready,
+    output isz_pkg::conn_t           wake_conn
+);
+
+  import isz_pkg::*;
+  import isz_tx_pkg::*;
+
+  // Clear every entry after reset
+  logic [ADDR_W:0] sweep_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_addr     <= '0;
+      rate_init_done <= 1'b0;
+    end else if (!rate_init_done) begin
+      sweep_addr <= sweep_addr + 1'b1;
+      if (sweep_addr == (ADDR_W + 1)'(CONNS - 1)) rate_init_done <= 1'b1;
+    end
+  end
+
+  // Rate entries, written by results only
+  rate_t ram_rate;
+
+  isz_ram_1r1w #(
+      .DEPTH(CONNS),
+      .WIDTH($bits(rate_t))
+  ) u_rate (
+      .clk  (clk),
+      .re   (read_valid),
+      .raddr(read_conn[ADDR_W-1:0]),
+      .rdata(ram_rate),
+      .we   (!rate_init_done || res_valid),
+      .waddr(rate_init_done ? res.conn[ADDR_W-1:0] : sweep_addr[ADDR_W-1:0]),
+      .wdata(rate_init_done ? res.rate : '0)
+  );
+
+  // Next pacing times, written by transmit events only
+  isz_ram_1r1w #(
+      .DEPTH(CONNS),
+      .WIDTH($bits(pace_next_t))
+  ) u_pace (
+      .clk  (clk),
+      .re   (read_valid),
+      .raddr(read_conn[ADDR_W-1:0]),
+      .rdata(read_pace),
+      .we   (!rate_init_done || pace_write_valid),
+      .waddr(rate_init_done ? pace_write_conn[ADDR_W-1:0] : sweep_addr[ADDR_W-1:0]),
+      .wdata(rate_init_done ? pace_write : '0)
+  );
+
+  // Bypass a result written in the cycle of the read
+  logic  bypass;
+  rate_t bypass_rate;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass      <= 1'b0;
+      bypass_rate <= '0;
+    end else begin
+      bypass      <= read_valid && res_valid && res.conn == read_conn;
+      bypass_rate <= res.rate;
+    end
+  end
+
+  assign read_rate = bypass ? bypass_rate : ram_rate;
+
+  // Mark cwnd-blocked connections, and wake one when a result follows the mark
+  logic [CONNS-1:0] blocked;
+  logic             res_blocked;
+  logic             wake_push;
+  logic             wake_room;
+
+  assign res_blocked = res_valid && rate_init_done &&
+                       (blocked[res.conn[ADDR_W-1:0]] || (mark_valid && mark_conn == res.conn));
+
+  // Leave the mark set when the wake queue is full, so the next result for
+  // the connection wakes it. The ACK behind that result also clears
+  // tx_blocked and wakes it through the receive path.
+  assign wake_push = res_blocked && wake_room;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked <= '0;
+    end else begin
+      if (mark_valid) blocked[mark_conn[ADDR_W-1:0]] <= 1'b1;
+      if (wake_push) blocked[res.conn[ADDR_W-1:0]] <= 1'b0;
+    end
+  end
+
+  isz_fifo #(
+      .T    (conn_t),
+      .DEPTH(WAKE_DEPTH)
+  ) u_wake (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(wake_push),
+      .s_ready(wake_room),
+      .s_data (res.conn),
+      .m_valid(wake_valid),
+      .m_ready(wake_ready),
+      .m_data (wake_conn),
+      // verilator lint_off PINCONNECTEMPTY
+      .level  ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+`ifndef SYNTHESIS
+  a_no_result_during_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> rate_init_done);
+
+  a_no_pace_write_during_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) pace_write_valid |-> rate_init_done);
+
+  a_result_after_mark_wakes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_valid && !(res_valid && res.conn == mark_conn) ##1 res_valid && res.conn == $past(
+      mark_conn
+  ) |-> res_blocked);
+`endif
+
+endmodule
