@@ -8,4 +8,5 @@ isz_txn_answer.sv
 isz_txn_held.sv
 isz_txn_rnr.sv
 isz_txn_complete.sv
+isz_txn_reclaim.sv
 isz_txn.sv

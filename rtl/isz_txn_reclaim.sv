@@ -352,7 +352,7 @@ module isz_txn_reclaim #(
     ttt_wdata.dyn.state = TTT_FREE;
   end
 
-  // Start a reclaim: leave ACTIVE, bump the generation and report it
+  // Start a reclaim, bump the generation and report it
   logic begin_reclaim;
   logic check_expired;
   logic last_cancel;
@@ -363,7 +363,7 @@ module isz_txn_reclaim #(
                          (state == W_PICK && check_expired);
   assign last_cancel = state == W_CANCEL && cancel_kind == 2'(TIMERS - 1);
 
-  // The generation to bump, as granted or as read at the grant
+  // Bump the generation seen at the grant
   ctx_ctl_t ctl_now;
 
   assign ctl_now = state == W_GRANT ? gnt_ctx.ctl : ctl;
@@ -678,7 +678,7 @@ module isz_txn_reclaim #(
   assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> flight == '0);
 
   a_steps_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) steps <= budget);
+  assert property (@(posedge clk) disable iff (!rst_n) state != W_IDLE |-> steps <= budget);
 
   a_credits_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)

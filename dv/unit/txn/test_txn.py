@@ -13,10 +13,12 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 from txn_bench import Bench  # noqa: E402
 from txn_types import (  # noqa: E402
-    CNT_STALE_ANSWER, CNT_STALE_TIMER, CONN_ACTIVE, DATA_WIN, ITT_COMPLETE, ITT_QUEUED,
-    ITT_REPORTED, ITT_SENT, NK_CIE, NK_RNR, OP_PULL, OP_PUSH, RSP_CIE, RSP_RNR, RSP_SUCCESS,
-    ST_NOT_ACTIVE, ST_RETRY_EXHAUSTED, TK_RECLAIM, TK_RNR, TTT_CLOSED, TTT_FREE,
-    TTT_HELD, TTT_NACKED, TTT_PULL_QUEUED, TTT_RNR_WAIT, TTT_WITH_ULP, serial_lt, t1_before_eq)
+    CNT_STALE_ANSWER, CNT_STALE_TIMER, CONN_ACTIVE, CONN_ERROR, CONN_IDLE, CONN_RECLAIMING, CTX,
+    DATA_WIN, DESC, EQ_RECLAIMED, ITT_COMPLETE, ITT_QUEUED, ITT_REPORTED, ITT_SENT, NK_CIE, NK_RNR,
+    OP_PULL, OP_PUSH, PT_PULL_DATA, PT_PUSH, RSP_CIE, RSP_RNR, RSP_SUCCESS, ST_NOT_ACTIVE,
+    ST_RECLAIMED, ST_RETRY_EXHAUSTED, ST_TORN_DOWN, TK_ACK, TK_RECLAIM, TK_RETX, TK_RNR,
+    TTT_CLOSED, TTT_FREE, TTT_HELD, TTT_NACKED, TTT_PULL_QUEUED, TTT_RNR_WAIT, TTT_WITH_ULP,
+    serial_lt, t1_before_eq)
 
 from common import runner  # noqa: E402
 
@@ -680,12 +682,12 @@ async def rnr_fires(dut):
     assert bench.arms[-1]["deadline"] & MASK32 == later
     assert len(bench.dlv) == 1
 
-    # Stale fires: reclaim kind and a connection with nothing queued
-    bench.fire_q.append((conn, TK_RECLAIM))
+    # Stale fires: both kinds on a connection that is not set up
+    bench.fire_q.append((41, TK_RECLAIM))
     bench.fire_q.append((41, TK_RNR))
     await bench.settle()
     assert bench.counts.get(CNT_STALE_TIMER, 0) == 2
-    cocotb.log.info("reclaim fire and stale RNR fire counted")
+    cocotb.log.info("stale reclaim and RNR fires counted")
 
     # Ordered and blocked at RSN 5: a due later RSN moves behind the blocked one
     conn = 42
@@ -717,6 +719,337 @@ async def rnr_fires(dut):
     assert list_order(bench, bench.context(conn)["txn"]["target_rnr_q"], "work_next") == [idx[0]]
     assert bench.arms[-1]["deadline"] & MASK32 == moved
     assert not bench.errors
+
+
+# Teardown and reclaim walks
+
+
+def desc_order(bench, lst):
+    order = []
+    if lst["valid"]:
+        order.append(lst["head"])
+        while order[-1] != lst["tail"]:
+            order.append(bench.desc.get(order[-1])["next"])
+            assert len(order) < 256, "descriptor list does not reach its tail"
+    return order
+
+
+def build_descs(bench, conn, count, start_idx):
+    """Link `count` descriptors of a connection into a list and return the list."""
+    indices = list(range(start_idx, start_idx + count))
+    for i, idx in enumerate(indices):
+        bench.desc.out.add(idx)
+        entry = DESC.zero()
+        entry["st"]["conn"] = conn
+        entry["st"]["ptype"] = PT_PULL_DATA if i % 4 == 3 else PT_PUSH
+        entry["st"]["psn"] = 100 + i
+        entry["next"] = indices[i + 1] if i + 1 < count else 0
+        bench.desc.put(idx, entry)
+    if not indices:
+        return {"head": 0, "tail": 0, "valid": 0}
+    return {"head": indices[0], "tail": indices[-1], "valid": 1}
+
+
+def itt_order(bench, lst):
+    order = []
+    if lst["valid"]:
+        order.append(lst["head"])
+        while order[-1] != lst["tail"]:
+            order.append(bench.itt.get(order[-1])["rsn_next"])
+            assert len(order) < 512, "ITT list does not reach its tail"
+    return order
+
+
+def walk_plan(bench, conn, status):
+    """Completions and frees a walk of the connection owes, from the lists in its context."""
+    ctx = bench.context(conn)
+    itt = itt_order(bench, ctx["txn"]["itt_list"])
+    reports = []
+    for idx in itt:
+        entry = bench.itt.get(idx)
+        if entry["dyn"]["state"] != ITT_REPORTED:
+            reports.append({"conn": conn, "op": entry["st"]["op"], "tag": entry["st"]["tag"],
+                            "rsn": entry["st"]["rsn"], "status": status, "code": 0,
+                            "length": entry["st"]["length"]})
+    return {
+        "itt": itt,
+        "reports": reports,
+        "pulls": sum(bench.itt.get(idx)["st"]["op"] for idx in itt),
+        "ttt": list_order(bench, ctx["txn"]["ttt_list"], "list_next", limit=4096),
+        "descs": desc_order(bench, ctx["snd"]["send_order"]) + desc_order(bench, ctx["snd"]["retx"]),
+    }
+
+
+def steps_per_lock(bench, conn, plan, since):
+    """Pool reads of the connection's entries within each of its locks after cycle `since`."""
+    owned = {"itt": set(plan["itt"]), "ttt": set(plan["ttt"]), "desc": set(plan["descs"])}
+    counts, start = [], None
+    for cycle, locked, event in bench.lock_log:
+        if locked != conn or cycle < since:
+            continue
+        if event == "grant":
+            start = cycle
+        elif start is not None:
+            counts.append(sum(1 for when, port, idx in bench.read_log
+                              if start <= when <= cycle and idx in owned.get(port, ())))
+            start = None
+    return counts
+
+
+def check_walked(bench, conn, plan, state, status):
+    """The connection is empty in the given state, and everything the plan names is back."""
+    got = [c for c in bench.cpl if c["conn"] == conn and c["status"] == status]
+    assert got == plan["reports"], f"conn {conn}: walk completions differ"
+    assert not set(plan["itt"]) & bench.itt.out, f"conn {conn}: ITT entries left"
+    assert not set(plan["ttt"]) & bench.ttt.out, f"conn {conn}: TTT entries left"
+    assert not set(plan["descs"]) & bench.desc.out, f"conn {conn}: descriptors left"
+    for idx in plan["ttt"]:
+        assert bench.ttt.get(idx)["dyn"]["state"] == TTT_FREE
+    cancels = sorted(a["id"] & 3 for a in bench.arms if a["id"] >> 2 == conn and a["cancel"])
+    assert cancels == [TK_RETX, TK_RNR, TK_ACK, TK_RECLAIM], f"conn {conn}: cancels {cancels}"
+    ctx = bench.context(conn)
+    assert ctx["ctl"]["state"] == state
+    for name in ["itt_list", "push_q", "pull_q", "rnr_q", "ttt_list", "pull_data_q",
+                 "target_rnr_q"]:
+        assert not ctx["txn"][name]["valid"], f"conn {conn}: {name} left valid"
+    assert ctx["txn"]["itt_count"] == 0 and ctx["txn"]["ttt_count"] == 0
+    assert not ctx["snd"]["send_order"]["valid"] and not ctx["snd"]["retx"]["valid"]
+    assert not ctx["snd"]["retx_timer_armed"] and not ctx["rcv"]["ack_timer_armed"]
+    assert not ctx["rcv"]["held"]["valid"] and not ctx["rcv"]["nack"]["valid"]
+    assert not ctx["rcv"]["nack_cursor_valid"] and not ctx["rcv"]["ack_owed"]
+
+
+def start_teardown(bench, conn):
+    """Do what the command port does: RECLAIMING, a new generation, then the walk request."""
+    ctl = bench.context(conn)["ctl"]
+    ctl["state"] = CONN_RECLAIMING
+    ctl["gen"] = (ctl["gen"] + 1) & 0xFF
+    bench.teardown_q.append(conn)
+
+
+@cocotb.test()
+async def teardown_walk(dut):
+    """Teardown completes, frees and cancels everything of its connections, 8 steps per lock."""
+    bench = Bench(dut, seed=22, ready=0.7)
+    await bench.start()
+    rng = bench.rng
+    counts = {70: 19, 71: 9, 72: 4}
+    ordered = {70: False, 71: True, 72: False}
+    sent = {}
+    for conn, count in counts.items():
+        activate(bench, conn, ordered[conn])
+        bench.context(conn)["ctl"]["gen"] = 5
+        sent[conn] = [random_request(rng, conn) for _ in range(count)]
+        bench.req_q.extend(sent[conn])
+    await bench.settle()
+    orders = {conn: check_request_lists(bench, conn, sent[conn]) for conn in counts}
+
+    # Give the entries the states they reach in traffic
+    for conn, order in orders.items():
+        for n, idx in enumerate(order):
+            entry = bench.itt.get(idx)
+            pick = rng.random()
+            if pick < 0.5:
+                entry["dyn"]["state"] = ITT_SENT
+                entry["dyn"]["psn"] = n
+            elif pick < 0.65:
+                entry["dyn"]["state"] = ITT_COMPLETE
+                entry["dyn"]["status"] = ST_RETRY_EXHAUSTED
+            elif entry["st"]["op"] == OP_PULL and not ordered[conn]:
+                entry["dyn"]["state"] = ITT_REPORTED
+            bench.itt.put(idx, entry)
+
+    # Target entries, some with the ULP, and descriptors on both send lists
+    targets = {
+        70: build_targets(bench, 70, [{"rsn": r, "psn": r, "state": TTT_WITH_ULP if r % 3 else
+                                       TTT_HELD} for r in range(13)], 900),
+        71: build_targets(bench, 71, [{"rsn": r, "psn": r} for r in range(3)], 920),
+    }
+    for conn, (sends, retx, start) in {70: (6, 3, 1000), 71: (0, 2, 1020), 72: (11, 0, 1040)}.items():
+        snd = bench.context(conn)["snd"]
+        snd["send_order"] = build_descs(bench, conn, sends, start)
+        snd["retx"] = build_descs(bench, conn, retx, start + 12)
+        snd["retx_timer_armed"] = 1
+    for conn in targets:
+        rcv = bench.context(conn)["rcv"]
+        rcv["ack_owed"], rcv["ack_timer_armed"] = 1, 1
+        rcv["held"] = {"head": targets[conn][0], "tail": targets[conn][0], "valid": 1}
+        rcv["nack"] = {"head": targets[conn][-1], "tail": targets[conn][-1], "valid": 1}
+        rcv["nack_cursor"], rcv["nack_cursor_valid"] = targets[conn][-1], 1
+
+    # An answer admitted before the teardown is applied
+    bench.rsp_q.append(answer(bench, targets[70][1], RSP_SUCCESS))
+    await bench.settle()
+    assert targets[70][1] in bench.ttt_frees
+    late = [targets[70][2], targets[71][0]]
+    late_answers = [answer(bench, idx, RSP_SUCCESS) for idx in late]
+
+    plans = {conn: walk_plan(bench, conn, ST_TORN_DOWN) for conn in counts}
+    assert len(plans[70]["itt"]) + len(plans[70]["ttt"]) + len(plans[70]["descs"]) > 32
+    cocotb.log.info("walk plans: %s", {c: {k: len(v) if isinstance(v, list) else v
+                                           for k, v in p.items()} for c, p in plans.items()})
+
+    # Tear all three down together with completions held back for a while
+    since = bench.cycle
+    credits_before = bench.pull_credits
+    bench.stall.add("cpl")
+    for conn in counts:
+        start_teardown(bench, conn)
+    refused = [random_request(rng, 70) for _ in range(4)]
+    bench.req_q.extend(refused)
+    await bench.cycles(300)
+    assert bench.context(70)["ctl"]["state"] == CONN_RECLAIMING, "walk ended with completions held"
+    bench.stall.clear()
+    await bench.settle()
+
+    for conn, plan in plans.items():
+        check_walked(bench, conn, plan, CONN_IDLE, ST_TORN_DOWN)
+        assert bench.context(conn)["ctl"]["gen"] == 6
+        assert bench.context(conn)["txn"]["next_rsn"] == counts[conn]
+        steps = steps_per_lock(bench, conn, plan, since)
+        total = len(plan["itt"]) + len(plan["ttt"]) + len(plan["descs"])
+        assert sum(steps) == total and max(steps) <= 8, f"conn {conn}: steps per lock {steps}"
+        cocotb.log.info("conn %d: %d entries walked in %d locks", conn, total, len(steps))
+    pulls = sum(p["pulls"] for p in plans.values()) + sum(r["op"] for r in refused)
+    assert bench.pull_credits - credits_before == pulls
+    not_active = [c for c in bench.cpl if c["status"] == ST_NOT_ACTIVE]
+    assert [c["tag"] for c in not_active] == [r["tag"] for r in refused]
+    cocotb.log.info("completions in RSN order, every entry freed, timers cancelled")
+
+    # Answers to entries the walk freed are dropped by their tag
+    stale = bench.counts.get(CNT_STALE_ANSWER, 0)
+    frees, wakes = len(bench.ttt_frees), len(bench.wakes)
+    contexts = {conn: copy.deepcopy(bench.context(conn)) for conn in counts}
+    bench.rsp_q.extend(late_answers)
+    await bench.settle()
+    assert bench.counts.get(CNT_STALE_ANSWER, 0) == stale + 2
+    assert len(bench.ttt_frees) == frees and len(bench.wakes) == wakes
+    assert all(bench.context(conn) == contexts[conn] for conn in counts)
+    assert all(bench.ttt.get(idx)["dyn"]["state"] == TTT_FREE for idx in late)
+    assert not bench.errors and not bench.errq
+    cocotb.log.info("late answers dropped as stale")
+
+
+@cocotb.test()
+async def reclaim_timer(dut):
+    """The reclaim timer follows the oldest entry and reclaims a connection past the timeout."""
+    bench = Bench(dut, seed=23, ready=0.8)
+    bench.errq_expected = True
+    await bench.start()
+    rng = bench.rng
+    timeout = 20_000
+    bench.params["reclaim_timeout_ns"] = timeout
+    conn = 80
+    activate(bench, conn, ordered=True)
+    bench.context(conn)["ctl"]["gen"] = 9
+    timer = (conn << 2) | TK_RECLAIM
+
+    def reclaim_arms():
+        return [a for a in bench.arms if a["id"] == timer and not a["cancel"]]
+
+    # The first request of an empty connection arms the timer for its deadline, later ones do not
+    sent = [random_request(rng, conn, OP_PUSH)]
+    bench.req_q.extend(sent)
+    await bench.settle()
+    first = bench.itt.get(check_request_lists(bench, conn, sent)[0])
+    arms = reclaim_arms()
+    assert len(arms) == 1
+    deadline = arms[0]["deadline"]
+    assert deadline & MASK32 == (first["st"]["start_time"] + timeout) & MASK32
+    assert 0 < deadline - bench.now() <= timeout
+    sent += [random_request(rng, conn, OP_PULL), random_request(rng, conn, OP_PUSH)]
+    bench.req_q.extend(sent[1:])
+    await bench.settle()
+    assert len(reclaim_arms()) == 1
+    cocotb.log.info("reclaim timer armed once, for %d ns after the first request", timeout)
+
+    # An early fire re-arms for the same deadline
+    bench.fire_q.append((conn, TK_RECLAIM))
+    await bench.settle()
+    assert len(reclaim_arms()) == 2 and reclaim_arms()[-1]["deadline"] == deadline
+    assert bench.context(conn)["ctl"]["state"] == CONN_ACTIVE
+    assert bench.counts.get(CNT_STALE_TIMER, 0) == 0
+
+    # An older target entry moves the deadline earlier
+    target = build_targets(bench, conn, [{"rsn": 0, "psn": 0, "state": TTT_WITH_ULP}], 1500)[0]
+    entry = bench.ttt.get(target)
+    entry["st"]["start_time"] = (bench.now() - 15_000) & MASK32
+    bench.ttt.put(target, entry)
+    bench.fire_q.append((conn, TK_RECLAIM))
+    await bench.settle()
+    rearm = reclaim_arms()[-1]["deadline"]
+    assert rearm & MASK32 == (entry["st"]["start_time"] + timeout) & MASK32
+    assert rearm < deadline and bench.context(conn)["ctl"]["state"] == CONN_ACTIVE
+    cocotb.log.info("fire before the deadline re-armed for the oldest entry")
+
+    # Past the timeout the next fire reclaims
+    entry["st"]["start_time"] = (bench.now() - timeout - 40) & MASK32
+    bench.ttt.put(target, entry)
+    plan = walk_plan(bench, conn, ST_RECLAIMED)
+    credits_before = bench.pull_credits
+    bench.fire_q.append((conn, TK_RECLAIM))
+    await bench.settle()
+    check_walked(bench, conn, plan, CONN_ERROR, ST_RECLAIMED)
+    assert bench.context(conn)["ctl"]["gen"] == 10
+    assert bench.pull_credits - credits_before == 1
+    assert [(e["code"], e["conn"], e["psn"], e["rsn"]) for e in bench.errq] == \
+        [(EQ_RECLAIMED, conn, 0, 0)]
+    assert bench.counts.get(CNT_STALE_TIMER, 0) == 0
+    cocotb.log.info("connection reclaimed into ERROR with %d completions", len(plan["reports"]))
+
+    # Requests to the reclaimed connection complete NOT_ACTIVE, and fires find nothing
+    arms = len(bench.arms)
+    bench.req_q.append(random_request(rng, conn))
+    bench.fire_q.append((conn, TK_RECLAIM))
+    activate(bench, 81)
+    bench.fire_q.append((81, TK_RECLAIM))
+    await bench.settle()
+    assert bench.cpl[-1]["status"] == ST_NOT_ACTIVE and bench.cpl[-1]["conn"] == conn
+    assert bench.counts.get(CNT_STALE_TIMER, 0) == 2 and len(bench.arms) == arms
+    assert len(bench.errq) == 1
+
+    # A teardown of the ERROR connection walks empty lists into IDLE
+    cpl_before = len(bench.cpl)
+    bench.arms.clear()
+    start_teardown(bench, conn)
+    await bench.settle()
+    check_walked(bench, conn, walk_plan(bench, conn, ST_TORN_DOWN), CONN_IDLE, ST_TORN_DOWN)
+    assert len(bench.cpl) == cpl_before and bench.context(conn)["ctl"]["gen"] == 11
+    cocotb.log.info("ERROR connection torn down into IDLE")
+
+    # The oldest ITT entry alone also triggers a reclaim
+    conn = 82
+    activate(bench, conn)
+    sent = [random_request(rng, conn) for _ in range(11)]
+    bench.req_q.extend(sent)
+    await bench.settle()
+    head = check_request_lists(bench, conn, sent)[0]
+    entry = bench.itt.get(head)
+    entry["st"]["start_time"] = (bench.now() - timeout) & MASK32
+    bench.itt.put(head, entry)
+    plan = walk_plan(bench, conn, ST_RECLAIMED)
+    bench.fire_q.append((conn, TK_RECLAIM))
+    await bench.settle()
+    check_walked(bench, conn, plan, CONN_ERROR, ST_RECLAIMED)
+    assert [e["conn"] for e in bench.errq] == [80, 82]
+
+    # Loss recovery asks for reclaims: the active connection is reclaimed, the idle one is not
+    conn = 83
+    activate(bench, conn)
+    sent = [random_request(rng, conn) for _ in range(6)]
+    bench.req_q.extend(sent)
+    await bench.settle()
+    build_targets(bench, conn, [{"rsn": r, "psn": r} for r in range(10)], 1600)
+    bench.context(conn)["snd"]["retx"] = build_descs(bench, conn, 5, 1700)
+    plan = walk_plan(bench, conn, ST_RECLAIMED)
+    bench.reclaim_q.extend([conn, 84])
+    await bench.settle()
+    check_walked(bench, conn, plan, CONN_ERROR, ST_RECLAIMED)
+    assert [e["conn"] for e in bench.errq] == [80, 82, 83]
+    assert bench.context(84) == CTX.zero()
+    assert not [a for a in bench.arms if a["id"] >> 2 == 84]
+    assert not bench.errors
+    cocotb.log.info("reclaims from the ITT head and from loss recovery done")
 
 
 # Everything at once

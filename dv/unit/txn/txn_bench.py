@@ -7,8 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from txn_types import (ARM, CPL, CTX, DLV, ITT, ITT_GROUPS, PARAMS, REQ, RSP, SEG_NAMES, TTT,
-                       TTT_GROUPS, WAKE, group_masks)
+from txn_types import (ARM, CPL, CTX, DESC, DESC_GROUPS, DLV, ERRQ, ITT, ITT_GROUPS, PARAMS, REQ,
+                       RSP, SEG_NAMES, TTT, TTT_GROUPS, WAKE, group_masks)
 
 CREDITS = 16
 MAX_HELD = 4
@@ -62,6 +62,7 @@ class Bench:
     def __init__(self, dut, seed, ready=0.8):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.desc_rng = random.Random(seed + 1)
         self.ready = ready
         self.cycle = 0
         self.params = PARAMS.zero()
@@ -71,12 +72,15 @@ class Bench:
         self.outstanding = 0
         self.itt = Pool(ITT, ITT_GROUPS, self.rng.sample(range(64, 320), 256))
         self.ttt = Pool(TTT, TTT_GROUPS, [])
+        self.desc = Pool(DESC, DESC_GROUPS, [])
         self.reads = {}
         self.req_q = deque()
         self.rsp_q = deque()
         self.held_q = deque()
         self.fire_q = deque()
         self.cw_q = deque()
+        self.teardown_q = deque()
+        self.reclaim_q = deque()
         self.rxd_q = deque()
         self.rxc_q = deque()
         self.rxd_credits = CREDITS
@@ -87,6 +91,12 @@ class Bench:
         self.arms = []
         self.itt_frees = []
         self.ttt_frees = []
+        self.desc_frees = []
+        self.errq = []
+        self.errq_expected = False
+        self.grants = {}
+        self.read_log = []
+        self.lock_log = []
         self.cw_rsp = []
         self.pull_credits = 0
         self.counts = {}
@@ -119,7 +129,8 @@ class Bench:
         dut = self.dut
         for name, kind in [("gnt_ctx", CTX), ("itt_rsp_rdata", ITT), ("ttt_rsp_rdata", TTT),
                            ("req", REQ), ("rsp", RSP), ("dlv", DLV), ("cpl", CPL),
-                           ("wake", WAKE), ("arm", ARM), ("params", PARAMS)]:
+                           ("wake", WAKE), ("arm", ARM), ("params", PARAMS),
+                           ("desc_rsp_rdata", DESC), ("errq", ERRQ)]:
             assert len(getattr(dut, name)) == kind.width, f"{name}: width {kind.width}"
         dut.rst_n.value = 0
         dut.init_done.value = 0
@@ -143,11 +154,14 @@ class Bench:
                      "cw_req_valid", "gnt_valid", "itt_alloc_valid", "itt_req_ready",
                      "itt_rsp_valid", "itw_req_ready", "itw_rsp_valid", "itt_free_ready",
                      "ttt_req_ready", "ttt_rsp_valid", "ttt_free_ready", "arm_ready",
-                     "fire_valid", "wake_ready", "dlv_ready", "cpl_ready", "acq_ready"]:
+                     "fire_valid", "wake_ready", "dlv_ready", "cpl_ready", "acq_ready",
+                     "teardown_valid", "reclaim_valid", "desc_req_ready", "desc_rsp_valid",
+                     "desc_free_ready"]:
             getattr(dut, name).value = 0
         for name in ["req", "rsp", "rxd", "rxc", "held_conn", "cw_req_conn", "cw_req_ctx",
                      "gnt_conn", "gnt_ctx", "itt_alloc_idx", "itt_level", "itt_rsp_rdata",
-                     "itw_rsp_rdata", "ttt_rsp_rdata", "fire_conn", "fire_kind", "params", "now"]:
+                     "itw_rsp_rdata", "ttt_rsp_rdata", "fire_conn", "fire_kind", "params", "now",
+                     "teardown_conn", "reclaim_conn", "desc_rsp_rdata"]:
             getattr(dut, name).value = 0
 
     def coin(self):
@@ -178,6 +192,10 @@ class Bench:
         dut.fire_valid.value = int(bool(self.fire_q))
         dut.fire_conn.value = self.fire_q[0][0] if self.fire_q else 0
         dut.fire_kind.value = self.fire_q[0][1] if self.fire_q else 0
+        dut.teardown_valid.value = int(bool(self.teardown_q))
+        dut.teardown_conn.value = self.teardown_q[0] if self.teardown_q else 0
+        dut.reclaim_valid.value = int(bool(self.reclaim_q))
+        dut.reclaim_conn.value = self.reclaim_q[0] if self.reclaim_q else 0
         if self.cw_q:
             conn = self.cw_q[0]
             dut.cw_req_valid.value = 1
@@ -206,6 +224,9 @@ class Bench:
         dut.itt_req_ready.value = int(self.coin())
         dut.itw_req_ready.value = int(self.coin())
         dut.ttt_req_ready.value = int(self.coin())
+        # Draw the descriptor port coins apart, so the other ports see the same sequence
+        dut.desc_req_ready.value = int(self.desc_rng.random() < self.ready)
+        dut.desc_free_ready.value = int(self.desc_rng.random() < self.ready)
 
         # ITT allocation
         dut.itt_alloc_valid.value = int(bool(self.itt.free))
@@ -214,7 +235,7 @@ class Bench:
 
         # Read data due this cycle
         due = self.reads.pop(self.cycle, {})
-        for port in ["itt", "itw", "ttt"]:
+        for port in ["itt", "itw", "ttt", "desc"]:
             getattr(dut, f"{port}_rsp_valid").value = int(port in due)
             getattr(dut, f"{port}_rsp_rdata").value = due.get(port, 0)
 
@@ -227,6 +248,8 @@ class Bench:
                 self.acquires.popleft()
                 self.lock(conn, "dut")
                 self.grant = conn
+                self.grants[conn] = self.grants.get(conn, 0) + 1
+                self.lock_log.append((self.cycle, conn, "grant"))
         dut.gnt_valid.value = int(self.grant is not None)
         dut.gnt_conn.value = self.grant or 0
         dut.gnt_ctx.value = CTX.pack(self.context(self.grant)) if self.grant is not None else 0
@@ -255,6 +278,12 @@ class Bench:
         if self.fired("cw_req_valid", "cw_req_ready"):
             self.cw_q.popleft()
             active = True
+        if self.fired("teardown_valid", "teardown_ready"):
+            self.teardown_q.popleft()
+            active = True
+        if self.fired("reclaim_valid", "reclaim_ready"):
+            self.reclaim_q.popleft()
+            active = True
 
         # Context port
         if self.fired("acq_valid", "acq_ready"):
@@ -266,6 +295,7 @@ class Bench:
             mask = self.value("rel_mask")
             released = CTX.unpack(self.value("rel_ctx"))
             self.unlock(conn, "dut")
+            self.lock_log.append((self.cycle, conn, "release"))
             self.outstanding -= 1
             for seg, name in SEG_NAMES.items():
                 if (mask >> seg) & 1:
@@ -273,7 +303,7 @@ class Bench:
             active = True
 
         # Pools: writes first, so a read in the same cycle sees them
-        ports = [("itt", self.itt), ("itw", self.itt), ("ttt", self.ttt)]
+        ports = [("itt", self.itt), ("itw", self.itt), ("ttt", self.ttt), ("desc", self.desc)]
         for port, pool in ports:
             if self.fired(f"{port}_req_valid", f"{port}_req_ready") and \
                     self.value(f"{port}_req_write"):
@@ -283,8 +313,9 @@ class Bench:
         for port, pool in ports:
             if self.fired(f"{port}_req_valid", f"{port}_req_ready") and \
                     not self.value(f"{port}_req_write"):
-                self.reads.setdefault(self.cycle + 2, {})[port] = pool.read(
-                    self.value(f"{port}_req_idx"))
+                idx = self.value(f"{port}_req_idx")
+                self.reads.setdefault(self.cycle + 2, {})[port] = pool.read(idx)
+                self.read_log.append((self.cycle, port, idx))
                 active = True
         if self.fired("itt_alloc_valid", "itt_alloc_ready"):
             self.itt.take()
@@ -298,6 +329,11 @@ class Bench:
             idx = self.value("ttt_free_idx")
             self.ttt.give_back(idx)
             self.ttt_frees.append(idx)
+            active = True
+        if self.fired("desc_free_valid", "desc_free_ready"):
+            idx = self.value("desc_free_idx")
+            self.desc.give_back(idx)
+            self.desc_frees.append(idx)
             active = True
 
         # Output streams
@@ -325,7 +361,10 @@ class Bench:
                 self.counts[bit] = self.counts.get(bit, 0) + 1
                 active = True
         if self.value("errq_valid"):
-            self.errors.append("error queue entry")
+            self.errq.append(ERRQ.unpack(self.value("errq")))
+            if not self.errq_expected:
+                self.errors.append("error queue entry")
+            active = True
         if active:
             self.last_activity = self.cycle
 
@@ -335,7 +374,8 @@ class Bench:
         while True:
             await FallingEdge(self.dut.clk)
             busy = (self.req_q or self.rsp_q or self.held_q or self.fire_q or self.cw_q or
-                    self.rxd_q or self.rxc_q or self.acquires or self.outstanding)
+                    self.teardown_q or self.reclaim_q or self.rxd_q or self.rxc_q or
+                    self.acquires or self.outstanding)
             if not busy and self.cycle - max(self.last_activity, start) >= quiet:
                 return
             assert self.cycle - start < limit, "bench did not settle"

@@ -44,9 +44,9 @@ TIME_W = 64
 DATA_WIN = 128
 
 # Encodings
-CONN_IDLE, CONN_ACTIVE = 0, 1
+CONN_IDLE, CONN_ACTIVE, CONN_RECLAIMING, CONN_ERROR = 0, 1, 2, 3
 OP_PUSH, OP_PULL = 0, 1
-ST_SUCCESS, ST_CIE, ST_RETRY_EXHAUSTED, ST_NOT_ACTIVE = 0, 1, 2, 5
+ST_SUCCESS, ST_CIE, ST_RETRY_EXHAUSTED, ST_RECLAIMED, ST_TORN_DOWN, ST_NOT_ACTIVE = 0, 1, 2, 3, 4, 5
 RSP_SUCCESS, RSP_RNR, RSP_CIE = 0, 1, 2
 NK_RNR, NK_CIE = 1, 2
 TK_RETX, TK_RNR, TK_ACK, TK_RECLAIM = 0, 1, 2, 3
@@ -58,6 +58,8 @@ SEG_NAMES = {SEG_CTL: "ctl", SEG_SND: "snd", SEG_PEER: "peer", SEG_RWIN: "rwin",
              SEG_TXN: "txn", SEG_CC: "cc"}
 CNT_STALE_ANSWER = 6
 CNT_STALE_TIMER = 15
+EQ_RECLAIMED = 2
+PT_PUSH, PT_PULL_REQ, PT_PULL_DATA = 1, 2, 3
 
 LIST = Struct([("head", POOL_W), ("tail", POOL_W), ("valid", 1)])
 
@@ -116,6 +118,16 @@ TTT = Struct([("st", TTT_STATIC), ("dyn", TTT_DYN), ("nack_next", POOL_W),
               ("nack_prev", POOL_W), ("work_next", POOL_W), ("list_next", POOL_W),
               ("list_prev", POOL_W)])
 TTT_GROUPS = [POOL_W] * 5 + [TTT_DYN.width, TTT_STATIC.width]
+
+DESC_STATIC = Struct([("conn", CONN_W), ("ptype", 4), ("psn", 24), ("rsn", 24),
+                      ("req_window", 1), ("handle", 48), ("length", 13), ("itt_idx", POOL_W),
+                      ("ttt_idx", POOL_W), ("code", 8)])
+DESC_DYN = Struct([("send_t1", 32), ("retx_count", 4), ("attempt", 3), ("retry", 1),
+                   ("resync", 1), ("on_retx", 1)])
+DESC = Struct([("st", DESC_STATIC), ("dyn", DESC_DYN), ("next", POOL_W)])
+DESC_GROUPS = [POOL_W, DESC_DYN.width, DESC_STATIC.width]
+
+ERRQ = Struct([("code", 4), ("conn", CONN_W), ("psn", 24), ("rsn", 24), ("stamp", 32)])
 
 REQ = Struct([("conn", CONN_W), ("op", 1), ("length", 13), ("handle", 48), ("tag", 16)])
 RSP = Struct([("ttt_idx", POOL_W), ("atag", 8), ("kind", 2), ("rnr_delay", 16), ("code", 8),
