@@ -1,0 +1,849 @@
+// Loss recovery
+
+module isz_loss #(
+    parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT
+) (
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              init_done,
+    input  isz_pkg::time_t                                    now,
+    // verilator lint_off UNUSEDSIGNAL
+    input  isz_pkg::params_t                                  params,
+    // verilator lint_on UNUSEDSIGNAL
+    // ACK follow-ups
+    input  logic                                              fu_valid,
+    output logic                                              fu_ready,
+    input  isz_pkg::conn_t                                    fu_conn,
+    input  isz_loss_pkg::fu_note_t                            fu_note,
+    // Retransmit timer fires
+    input  logic                                              fire_valid,
+    output logic                                              fire_ready,
+    input  isz_pkg::conn_t                                    fire_conn,
+    // Timer requests
+    output logic                                              arm_valid,
+    input  logic                                              arm_ready,
+    output isz_pkg::arm_t                                     arm,
+    // Context port
+    output logic                                              acq_valid,
+    input  logic                                              acq_ready,
+    output isz_pkg::conn_t                                    acq_conn,
+    input  logic                                              gnt_valid,
+    input  isz_pkg::conn_t                                    gnt_conn,
+    input  isz_pkg::ctx_t                                     gnt_ctx,
+    output logic                                              rel_valid,
+    output isz_pkg::conn_t                                    rel_conn,
+    output isz_pkg::seg_mask_t                                rel_mask,
+    output isz_pkg::ctx_t                                     rel_ctx,
+    // Descriptor pool
+    output logic                                              desc_req_valid,
+    input  logic                                              desc_req_ready,
+    output logic                                              desc_req_write,
+    output isz_pkg::pidx_t                                    desc_req_idx,
+    output logic                   [isz_pkg::DESC_GROUPS-1:0] desc_req_mask,
+    output isz_pkg::desc_t                                    desc_req_wdata,
+    input  logic                                              desc_rsp_valid,
+    input  isz_pkg::desc_t                                    desc_rsp_rdata,
+    output logic                                              desc_free_valid,
+    input  logic                                              desc_free_ready,
+    output isz_pkg::pidx_t                                    desc_free_idx,
+    // ITT pool
+    output logic                                              itt_req_valid,
+    input  logic                                              itt_req_ready,
+    output logic                                              itt_req_write,
+    output isz_pkg::pidx_t                                    itt_req_idx,
+    output logic                   [ isz_pkg::ITT_GROUPS-1:0] itt_req_mask,
+    output isz_pkg::itt_t                                     itt_req_wdata,
+    input  logic                                              itt_rsp_valid,
+    input  isz_pkg::itt_t                                     itt_rsp_rdata,
+    // TTT pool
+    output logic                                              ttt_req_valid,
+    input  logic                                              ttt_req_ready,
+    output logic                                              ttt_req_write,
+    output isz_pkg::pidx_t                                    ttt_req_idx,
+    output logic                   [ isz_pkg::TTT_GROUPS-1:0] ttt_req_mask,
+    output isz_pkg::ttt_t                                     ttt_req_wdata,
+    input  logic                                              ttt_rsp_valid,
+    input  isz_pkg::ttt_t                                     ttt_rsp_rdata,
+    output logic                                              ttt_free_valid,
+    input  logic                                              ttt_free_ready,
+    output isz_pkg::pidx_t                                    ttt_free_idx,
+    // Completion walk
+    output logic                                              cw_req_valid,
+    input  logic                                              cw_req_ready,
+    output isz_pkg::conn_t                                    cw_req_conn,
+    output isz_pkg::ctx_t                                     cw_req_ctx,
+    input  logic                                              cw_rsp_valid,
+    input  isz_pkg::ctx_txn_t                                 cw_rsp_txn,
+    input  logic                                              cw_rsp_more,
+    // Scheduler wakes
+    output logic                                              wake_valid,
+    input  logic                                              wake_ready,
+    output isz_pkg::wake_t                                    wake,
+    // Counters and error queue
+    output isz_pkg::cnt_evt_t                                 cnt,
+    output logic                                              errq_valid,
+    output isz_pkg::errq_entry_t                              errq
+);
+
+  import isz_pkg::*;
+  import isz_loss_pkg::*;
+
+  localparam int POOL_DEPTH = pool_entries(CFG);
+  localparam int MAX_STEPS = 8;
+  localparam int OUT_DEPTH = 2;
+  localparam int FREE_DEPTH = 4;
+  localparam logic [3:0] MAX_BACKOFF = 4'd6;
+  localparam int LEVEL_W = $clog2(OUT_DEPTH + 1);
+
+  typedef struct packed {
+    conn_t    conn;
+    logic     fire;
+    fu_note_t note;
+  } loss_evt_t;
+
+  typedef enum logic [2:0] {
+    S_IDLE    = 3'd0,
+    S_WALK    = 3'd1,
+    S_FINISH  = 3'd2,
+    S_RELEASE = 3'd3
+  } state_e;
+
+  // Pool operations of one walk step
+  typedef struct packed {
+    logic desc_cur;
+    logic desc_link;
+    logic itt_read;
+    logic itt_write;
+    logic ttt_read;
+    logic ttt_entry;
+    logic ttt_prev;
+    logic ttt_next;
+    logic ttt_free;
+  } todo_t;
+
+  state_e state;
+  t1_t    now_t1;
+
+  assign now_t1 = now[T1_W-1:0];
+
+  // Output FIFOs and their reservations
+  loss_evt_t               requeue_in;
+  loss_evt_t               requeue_out;
+  logic                    requeue_valid;
+  logic                    requeue_pop;
+  logic                    requeue_push;
+  logic                    requeue_push_ready;
+  logic      [LEVEL_W-1:0] requeue_level;
+  wake_t                   wake_in;
+  logic                    wake_push;
+  logic                    wake_push_ready;
+  logic      [LEVEL_W-1:0] wake_level;
+  arm_t                    arm_in;
+  logic                    arm_push;
+  logic                    arm_push_ready;
+  logic      [LEVEL_W-1:0] arm_level;
+  logic      [        1:0] in_flight;
+  logic                    room;
+
+  // Every event may push once to each FIFO when it releases
+  assign room = init_done && in_flight < 2'd2 && 2'(requeue_level) + in_flight < 2'(OUT_DEPTH) &&
+      2'(wake_level) + in_flight < 2'(OUT_DEPTH) && 2'(arm_level) + in_flight < 2'(OUT_DEPTH);
+
+  // Prefer re-queued walks, and alternate timer fires with follow-ups. A fire acts on the peer
+  // state it finds, so it must not starve the follow-ups that bring newer state.
+  logic      pend_valid;
+  logic      pend_granted;
+  logic      load;
+  loss_evt_t pend_evt;
+  ctx_t      pend_ctx;
+  loss_evt_t next_evt;
+  logic      acquire;
+  logic      take_fire;
+  logic      fire_last;
+
+  assign take_fire = fire_valid && (!fu_valid || !fire_last);
+
+  always_comb begin
+    next_evt = '0;
+    if (requeue_valid) begin
+      next_evt = requeue_out;
+    end else if (take_fire) begin
+      next_evt.conn = fire_conn;
+      next_evt.fire = 1'b1;
+    end else begin
+      next_evt.conn = fu_conn;
+      next_evt.note = fu_note;
+    end
+  end
+
+  assign acq_valid   = (requeue_valid || fire_valid || fu_valid) && !pend_valid && room;
+  assign acq_conn    = next_evt.conn;
+  assign acquire     = acq_valid && acq_ready;
+  assign requeue_pop = acquire && requeue_valid;
+  assign fire_ready  = acquire && !requeue_valid && take_fire;
+  assign fu_ready    = acquire && !requeue_valid && !take_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fire_last <= 1'b0;
+    else if (acquire && !requeue_valid) fire_last <= take_fire;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid   <= 1'b0;
+      pend_granted <= 1'b0;
+    end else begin
+      if (acquire) pend_valid <= 1'b1;
+      else if (load) pend_valid <= 1'b0;
+      if (gnt_valid) pend_granted <= 1'b1;
+      else if (load) pend_granted <= 1'b0;
+    end
+  end
+
+  assign load = (state == S_IDLE || state == S_RELEASE) && pend_granted;
+
+  always_ff @(posedge clk) begin
+    if (acquire) pend_evt <= next_evt;
+    if (gnt_valid) pend_ctx <= gnt_ctx;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_flight <= '0;
+    else in_flight <= in_flight + 2'(acquire) - 2'(rel_valid);
+  end
+
+  // Walk state
+  loss_evt_t        evt;
+  ctx_t             work;
+  logic             active;
+  logic      [ 3:0] steps;
+  logic      [ 3:0] issued;
+  logic             walk_first;
+  logic             walk_end;
+  logic             progress;
+  logic             moved;
+  logic             stopped;
+  logic             limit_hit;
+  logic             failed;
+  logic             more;
+  logic             want_wake;
+  logic      [24:0] rack_sum;
+  logic      [24:0] rto_base;
+  t1_t              rack_limit;
+  t1_t              rto;
+
+  // Read-ahead of the next descriptor
+  logic             fetch_pending;
+  pidx_t            fetch_idx;
+  logic             read_out;
+  pidx_t            read_idx;
+  logic             read_discard;
+  logic             read_want;
+  logic             read_issue;
+  pidx_t            issue_idx;
+  logic             rsp_now;
+  logic             rsp_keep;
+  logic             rsp_has_next;
+
+  // Current descriptor
+  logic             cur_valid;
+  pidx_t            cur_idx;
+  desc_t            cur;
+  desc_t            cur_new;
+  pidx_t            link_idx;
+  pidx_t            op_idx;
+  logic             op_static;
+  logic             cur_received;
+  logic             cur_before_rack;
+  logic             cur_expired;
+  t1_t              cur_age;
+  logic             cur_note;
+  logic             judge_received;
+  logic             judge_before_rack;
+  logic             judge_expired;
+  t1_t              judge_age;
+  logic             judge_note;
+  itt_t             itt_data;
+  ttt_t             ttt_data;
+  todo_t            todo;
+  logic             itt_wait;
+  logic             ttt_wait;
+
+  // Finish
+  logic      [ 1:0] finish_step;
+  logic             cw_sent;
+  logic             cw_done;
+  t1_t              arm_t1;
+  t1_t              arm_gap;
+  logic             arm_want;
+  logic             arm_cancel;
+  time_t            arm_deadline;
+
+  isz_loss_judge u_judge (
+      .desc        (desc_rsp_rdata),
+      .peer        (work.peer),
+      .note        (evt.note),
+      .now_t1      (now_t1),
+      .rack_t1     (work.snd.rack_t1),
+      .rack_limit  (rack_limit),
+      .received    (judge_received),
+      .before_rack (judge_before_rack),
+      .rack_expired(judge_expired),
+      .age         (judge_age),
+      .note_match  (judge_note)
+  );
+
+  // Decide on the head descriptor
+  logic                            decide;
+  logic                            free_room;
+  logic [$clog2(FREE_DEPTH+1)-1:0] free_level;
+  logic                            rto_lost;
+  logic                            rack_lost;
+  logic                            lost;
+  logic                            popped;
+  logic [              RETX_W-1:0] count_next;
+  logic                            exceeded;
+  logic                            own_itt;
+  logic                            ops_done;
+  logic                            trailing;
+  t1_t                             hold_t1;
+
+  assign ops_done = todo == '0 && !itt_wait && !ttt_wait;
+  assign decide = state == S_WALK && cur_valid && ops_done && !walk_end && free_room;
+  assign rack_lost = !cur_received && cur_before_rack && cur_expired;
+  assign rto_lost = evt.fire && steps == '0 && !cur_received && !rack_lost && cur_age >= rto;
+  assign lost = (rack_lost || rto_lost) && !cur_note;
+  assign popped = cur_received || lost;
+  assign count_next = &cur.dyn.retx_count ? cur.dyn.retx_count : cur.dyn.retx_count + 1'b1;
+  assign exceeded = count_next > params.retx_limit;
+  assign own_itt = cur.st.ptype == PT_PUSH || cur.st.ptype == PT_PULL_REQ;
+  assign trailing = work.peer.ack_base != work.peer.rcv_base;
+
+  always_ff @(posedge clk) hold_t1 <= now_t1 + t1_t'(params.rto_min_ns);
+
+  // Read the next descriptor once the current one has a slot to land in. A read issued on the
+  // cycle a response arrives needs the step before it finished, so the decision follows at once.
+  assign rsp_now = desc_rsp_valid && read_out;
+  assign rsp_keep = rsp_now && !read_discard;
+  assign rsp_has_next = rsp_keep && read_idx != work.snd.send_order.tail;
+  assign issue_idx = rsp_has_next ? desc_rsp_rdata.next : fetch_idx;
+  assign read_want    = state == S_WALK && !walk_end && (rsp_has_next || fetch_pending) &&
+      (!read_out || rsp_now) && issued != 4'(MAX_STEPS) && !todo.desc_cur && !todo.desc_link &&
+      (rsp_keep ? ops_done : (!cur_valid || decide)) && !(decide && !popped);
+  assign read_issue = read_want && desc_req_ready;
+
+  // Pool port use
+  logic desc_cur_go;
+  logic desc_link_go;
+  logic itt_read_go;
+  logic itt_write_go;
+  logic ttt_read_go;
+  logic ttt_write_go;
+  logic ttt_free_go;
+  logic itt_found;
+  logic ttt_found;
+  logic itt_in_range;
+  logic ttt_in_range;
+
+  assign itt_in_range = 32'(cur.st.itt_idx) < POOL_DEPTH;
+  assign ttt_in_range = 32'(cur.st.ttt_idx) < POOL_DEPTH;
+
+  // The operations of a step use their own copy, because the next descriptor may land in cur
+  assign itt_found = itt_rsp_rdata.st.conn == evt.conn && itt_rsp_rdata.st.rsn == cur_new.st.rsn &&
+      itt_rsp_rdata.dyn.state != ITT_COMPLETE && itt_rsp_rdata.dyn.state != ITT_REPORTED;
+  assign ttt_found = ttt_rsp_rdata.st.conn == evt.conn && ttt_rsp_rdata.dyn.state != TTT_FREE;
+
+  always_comb begin
+    desc_req_valid = read_want;
+    desc_req_write = 1'b0;
+    desc_req_idx   = issue_idx;
+    desc_req_mask  = '0;
+    desc_req_wdata = cur_new;
+    if (todo.desc_cur) begin
+      desc_req_valid               = 1'b1;
+      desc_req_write               = 1'b1;
+      desc_req_idx                 = op_idx;
+      desc_req_mask[DESC_G_DYN]    = 1'b1;
+      desc_req_mask[DESC_G_STATIC] = op_static;
+    end else if (todo.desc_link) begin
+      desc_req_valid             = 1'b1;
+      desc_req_write             = 1'b1;
+      desc_req_idx               = link_idx;
+      desc_req_mask[DESC_G_NEXT] = 1'b1;
+      desc_req_wdata.next        = op_idx;
+    end
+  end
+
+  assign desc_cur_go  = todo.desc_cur && desc_req_ready;
+  assign desc_link_go = !todo.desc_cur && todo.desc_link && desc_req_ready;
+
+  // Queue frees, so a received descriptor never holds up the next step
+  isz_fifo #(
+      .T    (pidx_t),
+      .DEPTH(FREE_DEPTH)
+  ) u_desc_free (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(decide && cur_received),
+      .s_ready(free_room),
+      .s_data (cur_idx),
+      .m_valid(desc_free_valid),
+      .m_ready(desc_free_ready),
+      .m_data (desc_free_idx),
+      .level  (free_level)
+  );
+
+  always_comb begin
+    itt_req_valid            = (todo.itt_read || todo.itt_write) && !itt_wait;
+    itt_req_write            = todo.itt_write;
+    itt_req_idx              = cur_new.st.itt_idx;
+    itt_req_mask             = '0;
+    itt_req_wdata            = itt_data;
+    itt_req_wdata.dyn.state  = ITT_COMPLETE;
+    itt_req_wdata.dyn.status = ST_RETRY_EXHAUSTED;
+    if (todo.itt_write) itt_req_mask[ITT_G_DYN] = 1'b1;
+  end
+
+  assign itt_read_go  = itt_req_valid && !todo.itt_write && itt_req_ready;
+  assign itt_write_go = itt_req_valid && todo.itt_write && itt_req_ready;
+
+  always_comb begin
+    ttt_req_valid = !ttt_wait && (todo.ttt_read || todo.ttt_entry || todo.ttt_prev ||
+                                  todo.ttt_next);
+    ttt_req_write = !todo.ttt_read;
+    ttt_req_idx = cur_new.st.ttt_idx;
+    ttt_req_mask = '0;
+    ttt_req_wdata = ttt_data;
+    if (todo.ttt_read) begin
+      ttt_req_write = 1'b0;
+    end else if (todo.ttt_entry) begin
+      ttt_req_mask[TTT_G_DYN] = 1'b1;
+      ttt_req_wdata.dyn.state = TTT_FREE;
+    end else if (todo.ttt_prev) begin
+      ttt_req_idx                   = ttt_data.list_prev;
+      ttt_req_mask[TTT_G_LIST_NEXT] = 1'b1;
+    end else begin
+      ttt_req_idx                   = ttt_data.list_next;
+      ttt_req_mask[TTT_G_LIST_PREV] = 1'b1;
+    end
+  end
+
+  assign ttt_read_go  = ttt_req_valid && todo.ttt_read && ttt_req_ready;
+  assign ttt_write_go = ttt_req_valid && !todo.ttt_read && ttt_req_ready;
+
+  // Free the TTT entry only after its FREE state is written
+  assign ttt_free_valid = todo.ttt_free && !todo.ttt_entry;
+  assign ttt_free_idx   = cur_new.st.ttt_idx;
+  assign ttt_free_go    = ttt_free_valid && ttt_free_ready;
+
+  // Walk control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= S_IDLE;
+      active        <= 1'b0;
+      steps         <= '0;
+      issued        <= '0;
+      walk_first    <= 1'b0;
+      walk_end      <= 1'b0;
+      progress      <= 1'b0;
+      moved         <= 1'b0;
+      stopped       <= 1'b0;
+      limit_hit     <= 1'b0;
+      failed        <= 1'b0;
+      more          <= 1'b0;
+      want_wake     <= 1'b0;
+      fetch_pending <= 1'b0;
+      read_out      <= 1'b0;
+      read_discard  <= 1'b0;
+      cur_valid     <= 1'b0;
+      todo          <= '0;
+      itt_wait      <= 1'b0;
+      ttt_wait      <= 1'b0;
+      finish_step   <= '0;
+      cw_sent       <= 1'b0;
+      cw_done       <= 1'b0;
+      arm_want      <= 1'b0;
+      arm_cancel    <= 1'b0;
+    end else begin
+      if (load) begin
+        // Take the next granted event, straight after a release
+        active        <= pend_ctx.ctl.state == CONN_ACTIVE;
+        steps         <= '0;
+        issued        <= '0;
+        progress      <= 1'b0;
+        moved         <= 1'b0;
+        stopped       <= 1'b0;
+        limit_hit     <= 1'b0;
+        failed        <= 1'b0;
+        more          <= 1'b0;
+        want_wake     <= 1'b0;
+        walk_first    <= 1'b1;
+        fetch_pending <= pend_ctx.snd.send_order.valid;
+        walk_end      <= !pend_ctx.snd.send_order.valid;
+        state         <= pend_ctx.ctl.state == CONN_ACTIVE ? S_WALK : S_RELEASE;
+      end else begin
+        case (state)
+          S_WALK: begin
+            walk_first <= 1'b0;
+
+            // Track the read in flight
+            if (read_issue) begin
+              issued        <= issued + 1'b1;
+              fetch_pending <= 1'b0;
+            end else if (rsp_has_next) begin
+              fetch_pending <= 1'b1;
+            end
+            read_out <= read_issue || (read_out && !rsp_now);
+            if (rsp_now && read_discard) read_discard <= 1'b0;
+            if (rsp_keep) cur_valid <= 1'b1;
+
+            // Pool operations of the decided step
+            if (desc_cur_go) todo.desc_cur <= 1'b0;
+            if (desc_link_go) todo.desc_link <= 1'b0;
+            if (itt_read_go) begin
+              todo.itt_read <= 1'b0;
+              itt_wait      <= 1'b1;
+            end
+            if (itt_rsp_valid && itt_wait) begin
+              itt_wait       <= 1'b0;
+              todo.itt_write <= itt_found;
+            end
+            if (itt_write_go) todo.itt_write <= 1'b0;
+            if (ttt_read_go) begin
+              todo.ttt_read <= 1'b0;
+              ttt_wait      <= 1'b1;
+            end
+            if (ttt_rsp_valid && ttt_wait) begin
+              ttt_wait <= 1'b0;
+              todo.ttt_entry <= ttt_found;
+              todo.ttt_free <= ttt_found;
+              todo.ttt_prev  <= ttt_found && work.txn.ttt_list.head != cur_new.st.ttt_idx &&
+                work.txn.ttt_list.tail != cur_new.st.ttt_idx;
+              todo.ttt_next  <= ttt_found && work.txn.ttt_list.head != cur_new.st.ttt_idx &&
+                work.txn.ttt_list.tail != cur_new.st.ttt_idx;
+            end
+            if (ttt_write_go) begin
+              if (todo.ttt_entry) todo.ttt_entry <= 1'b0;
+              else if (todo.ttt_prev) todo.ttt_prev <= 1'b0;
+              else todo.ttt_next <= 1'b0;
+            end
+            if (ttt_free_go) todo.ttt_free <= 1'b0;
+
+            // Decide the current descriptor
+            if (decide) begin
+              steps     <= steps + 1'b1;
+              cur_valid <= 1'b0;
+              if (cur_received) begin
+                progress      <= 1'b1;
+                todo.ttt_read <= cur.st.ptype == PT_PULL_DATA && ttt_in_range;
+              end else if (lost) begin
+                moved          <= 1'b1;
+                want_wake      <= 1'b1;
+                todo.desc_cur  <= 1'b1;
+                todo.desc_link <= work.snd.retx.valid;
+                if (exceeded && cur.dyn.resync) begin
+                  failed <= 1'b1;
+                end else if (exceeded) begin
+                  todo.itt_read <= own_itt && itt_in_range;
+                  todo.ttt_read <= cur.st.ptype == PT_PULL_DATA && ttt_in_range;
+                end
+              end else begin
+                stopped       <= 1'b1;
+                todo.desc_cur <= cur_note;
+              end
+
+              // End the walk at a stop, an error, the list end or the step limit
+              if (!popped || (lost && exceeded && cur.dyn.resync) ||
+                cur_idx == work.snd.send_order.tail || steps == 4'(MAX_STEPS - 1)) begin
+                walk_end      <= 1'b1;
+                fetch_pending <= 1'b0;
+                read_discard  <= read_issue || (read_out && !rsp_now);
+                if (popped && cur_idx != work.snd.send_order.tail &&
+                  !(lost && exceeded && cur.dyn.resync)) begin
+                  limit_hit <= 1'b1;
+                  more      <= 1'b1;
+                end
+              end
+            end
+
+            if (walk_end && ops_done && !read_out) begin
+              // Choose the timer request and settle the sender flags before the completion walk
+              finish_step <= '0;
+              cw_sent     <= 1'b0;
+              cw_done     <= 1'b0;
+              arm_want    <= 1'b0;
+              arm_cancel  <= 1'b0;
+              if (failed) begin
+                arm_want   <= work.snd.retx_timer_armed;
+                arm_cancel <= 1'b1;
+              end else if (stopped) begin
+                arm_want <= 1'b1;
+              end else if (!limit_hit && trailing) begin
+                // Keep a probe already armed, so ACKs that leave the base in place do not
+                // push the query out
+                arm_want  <= evt.fire || !work.snd.retx_timer_armed;
+                want_wake <= want_wake || evt.fire;
+              end else if (!limit_hit) begin
+                arm_want   <= work.snd.retx_timer_armed;
+                arm_cancel <= 1'b1;
+              end
+              state <= S_FINISH;
+            end
+          end
+
+          S_FINISH: begin
+            if (finish_step != 2'd3) finish_step <= finish_step + 1'b1;
+            if (cw_req_valid && cw_req_ready) cw_sent <= 1'b1;
+            if (cw_rsp_valid && cw_sent) begin
+              cw_done <= 1'b1;
+              more    <= more || cw_rsp_more;
+            end
+            if (cw_done && finish_step == 2'd3 && !desc_free_valid) state <= S_RELEASE;
+          end
+
+          default: state <= S_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // Working context and step data
+  always_ff @(posedge clk) begin
+    if (load) begin
+      evt <= pend_evt;
+      work <= pend_ctx;
+      fetch_idx <= pend_ctx.snd.send_order.head;
+      rack_sum <= 25'(pend_ctx.snd.rack_rtt) + 25'(params.reorder_window_ns);
+      rto_base  <= {pend_ctx.snd.srtt, 1'b0} > 25'(params.rto_min_ns) ?
+          {pend_ctx.snd.srtt, 1'b0} : 25'(params.rto_min_ns);
+    end
+
+    case (state)
+      S_WALK: begin
+        if (walk_first) begin
+          rack_limit <= now_t1 - t1_t'(rack_sum);
+          rto <= (56'(rto_base) << work.snd.rto_backoff) > 56'(32'hffff_ffff) ? 32'hffff_ffff :
+              t1_t'(56'(rto_base) << work.snd.rto_backoff);
+        end
+        if (read_issue) read_idx <= issue_idx;
+        if (rsp_has_next && !read_issue) fetch_idx <= desc_rsp_rdata.next;
+        if (rsp_keep) begin
+          cur_idx         <= read_idx;
+          cur             <= desc_rsp_rdata;
+          cur_received    <= judge_received;
+          cur_before_rack <= judge_before_rack;
+          cur_expired     <= judge_expired;
+          cur_age         <= judge_age;
+          cur_note        <= judge_note;
+        end
+        if (itt_rsp_valid && itt_wait) itt_data <= itt_rsp_rdata;
+        if (ttt_rsp_valid && ttt_wait) begin
+          ttt_data <= ttt_rsp_rdata;
+          if (ttt_found) begin
+            // Unlink the pull-data entry from the TTT list
+            work.txn.ttt_count <= work.txn.ttt_count - 1'b1;
+            if (work.txn.ttt_list.head == cur_new.st.ttt_idx && work.txn.ttt_list.tail == cur_new.st.ttt_idx)
+              work.txn.ttt_list.valid <= 1'b0;
+            else if (work.txn.ttt_list.head == cur_new.st.ttt_idx)
+              work.txn.ttt_list.head <= ttt_rsp_rdata.list_next;
+            else if (work.txn.ttt_list.tail == cur_new.st.ttt_idx)
+              work.txn.ttt_list.tail <= ttt_rsp_rdata.list_prev;
+          end
+        end
+
+        if (decide) begin
+          cur_new  <= cur;
+          op_idx    <= cur_idx;
+          op_static <= lost && exceeded && !cur.dyn.resync;
+          link_idx <= work.snd.retx.tail;
+          if (popped) begin
+            // Pop the send-order head
+            work.snd.send_order.head <= cur.next;
+            if (work.snd.send_order.tail == cur_idx) work.snd.send_order.valid <= 1'b0;
+          end
+          if (cur_received) begin
+            work.snd.rto_backoff <= '0;
+          end else if (lost) begin
+            // Append to the retransmit list
+            work.snd.retx.tail  <= cur_idx;
+            work.snd.retx.valid <= 1'b1;
+            if (!work.snd.retx.valid) work.snd.retx.head <= cur_idx;
+            if (rto_lost && work.snd.rto_backoff < MAX_BACKOFF)
+              work.snd.rto_backoff <= work.snd.rto_backoff + 1'b1;
+            cur_new.dyn.on_retx    <= 1'b1;
+            cur_new.dyn.retx_count <= count_next;
+            if (exceeded && cur.dyn.resync) begin
+              work.ctl.state <= CONN_ERROR;
+            end else if (exceeded) begin
+              // Turn the packet into a resync for the same PSN. The retry bit marks a resync of
+              // pull data on the wire, and its TTT entry is freed now.
+              cur_new.st.ptype       <= PT_RESYNC;
+              cur_new.dyn.resync     <= 1'b1;
+              cur_new.dyn.retx_count <= '0;
+              cur_new.dyn.retry      <= cur.st.ptype == PT_PULL_DATA;
+            end
+          end else if (cur_note) begin
+            // Hold a copy the peer refused for order until rto_min_ns from now, and clear its count
+            cur_new.dyn.retx_count <= '0;
+            cur_new.dyn.send_t1    <= hold_t1;
+          end
+        end
+
+        if (walk_end && ops_done && !read_out) begin
+          if (!failed && !limit_hit) begin
+            work.snd.retx_timer_armed <= stopped || trailing;
+            if (!stopped && trailing && evt.fire) work.snd.query_pending <= 1'b1;
+          end else if (failed) begin
+            work.snd.retx_timer_armed <= 1'b0;
+          end
+        end
+      end
+
+      // Work out the deadline while the completion walk runs
+      S_FINISH: begin
+        case (finish_step)
+          2'd0: begin
+            arm_t1  <= cur_new.dyn.send_t1 + (cur_before_rack && !cur_note ? t1_t'(rack_sum) : rto);
+            arm_gap <= t1_t'(params.lost_nack_timeout_ns);
+          end
+          2'd1: if (stopped) arm_gap <= arm_t1 - now_t1;
+          2'd2: arm_deadline <= now + (arm_gap[T1_W-1] ? '0 : time_t'(arm_gap));
+          default: ;
+        endcase
+        if (cw_rsp_valid && cw_sent) work.txn <= cw_rsp_txn;
+      end
+
+      default: ;
+    endcase
+  end
+
+  // Completion walk on the context as the walk leaves it
+  assign cw_req_valid = state == S_FINISH && !cw_sent;
+  assign cw_req_conn = evt.conn;
+  assign cw_req_ctx = work;
+
+  // Release and post the results
+  assign rel_valid = state == S_RELEASE;
+  assign rel_conn = evt.conn;
+  assign rel_ctx = work;
+
+  always_comb begin
+    rel_mask = '0;
+    if (active) begin
+      rel_mask[SEG_SND] = 1'b1;
+      rel_mask[SEG_TXN] = 1'b1;
+      rel_mask[SEG_CTL] = failed;
+    end
+  end
+
+  assign requeue_push    = rel_valid && active && more;
+  assign requeue_in.conn = evt.conn;
+  assign requeue_in.fire = 1'b0;
+  assign requeue_in.note = '0;
+
+  assign wake_push       = rel_valid && active && want_wake;
+  assign wake_in.conn    = evt.conn;
+  assign wake_in.ack     = 1'b0;
+
+  assign arm_push        = rel_valid && active && arm_want;
+  assign arm_in.id       = {evt.conn, TK_RETX};
+  assign arm_in.cancel   = arm_cancel;
+  assign arm_in.deadline = arm_deadline;
+
+  isz_fifo #(
+      .T    (loss_evt_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_requeue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(requeue_push),
+      .s_ready(requeue_push_ready),
+      .s_data (requeue_in),
+      .m_valid(requeue_valid),
+      .m_ready(requeue_pop),
+      .m_data (requeue_out),
+      .level  (requeue_level)
+  );
+
+  isz_fifo #(
+      .T    (wake_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_wake_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(wake_push),
+      .s_ready(wake_push_ready),
+      .s_data (wake_in),
+      .m_valid(wake_valid),
+      .m_ready(wake_ready),
+      .m_data (wake),
+      .level  (wake_level)
+  );
+
+  isz_fifo #(
+      .T    (arm_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_arm_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(arm_push),
+      .s_ready(arm_push_ready),
+      .s_data (arm_in),
+      .m_valid(arm_valid),
+      .m_ready(arm_ready),
+      .m_data (arm),
+      .level  (arm_level)
+  );
+
+  // Counters and error-queue entries
+  always_comb begin
+    cnt = '0;
+    cnt[CNT_STALE_TIMER] = evt.fire && ((state == S_RELEASE && !active) ||
+        (state == S_WALK && walk_end && ops_done && !read_out && !progress && !moved &&
+         !stopped && !limit_hit && !failed && !trailing));
+    errq_valid = decide && lost && exceeded;
+    errq.code = cur.dyn.resync ? EQ_RESYNC_FAILED : EQ_RETRY_LIMIT;
+    errq.conn = evt.conn;
+    errq.psn = cur.st.psn;
+    errq.rsn = cur.st.rsn;
+    errq.stamp = now_t1;
+  end
+
+`ifndef SYNTHESIS
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) gnt_valid |-> pend_valid && !pend_granted);
+
+  a_grant_conn :
+  assert property (@(posedge clk) disable iff (!rst_n) gnt_valid |-> gnt_conn == pend_evt.conn);
+
+  a_outputs_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!requeue_push || requeue_push_ready) && (!wake_push || wake_push_ready) &&
+      (!arm_push || arm_push_ready));
+
+  a_desc_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_rsp_valid |-> read_out);
+
+  a_response_lands_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_keep |-> !cur_valid);
+
+  a_itt_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) itt_rsp_valid |-> itt_wait);
+
+  a_ttt_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) ttt_rsp_valid |-> ttt_wait);
+
+  a_frees_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_level) <= MAX_STEPS);
+
+  a_steps_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) steps <= 4'(MAX_STEPS));
+
+  a_ops_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) todo != '0 |-> state == S_WALK);
+
+  a_walk_lock_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cw_req_valid |-> active);
+`endif
+
+endmodule

@@ -1,0 +1,56 @@
+// Descriptor delivery and loss test
+
+// Only the window fields of the descriptor, peer state and note are read
+// verilator lint_off UNUSEDSIGNAL
+module isz_loss_judge (
+    input  isz_pkg::desc_t         desc,
+    input  isz_pkg::ctx_peer_t     peer,
+    input  isz_loss_pkg::fu_note_t note,
+    // verilator lint_on UNUSEDSIGNAL
+    input  isz_pkg::t1_t           now_t1,
+    input  isz_pkg::t1_t           rack_t1,
+    input  isz_pkg::t1_t           rack_limit,
+    output logic                   received,
+    output logic                   before_rack,
+    output logic                   rack_expired,
+    output isz_pkg::t1_t           age,
+    output logic                   note_match
+);
+
+  import isz_pkg::*;
+
+  psn_t req_offset;
+  psn_t rcv_offset;
+  psn_t ack_offset;
+  logic req_received;
+  logic rcv_received;
+  logic ack_received;
+  logic retry_reported;
+
+  assign req_offset = desc.st.psn - peer.req_base;
+  assign rcv_offset = desc.st.psn - peer.rcv_base;
+  assign ack_offset = desc.st.psn - peer.ack_base;
+
+  // Look the PSN up in the window the peer reported
+  assign req_received = req_offset[PSN_W-1] ||
+      (req_offset[PSN_W-1:RWIN_W-1] == '0 && peer.req_bitmap[req_offset[RWIN_W-2:0]]);
+  assign rcv_received = rcv_offset[PSN_W-1] ||
+      (rcv_offset[PSN_W-1:DWIN_W-1] == '0 && peer.rcv_bitmap[rcv_offset[DWIN_W-2:0]]);
+  assign ack_received = ack_offset[PSN_W-1] ||
+      (ack_offset[PSN_W-1:DWIN_W-1] == '0 && peer.ack_bitmap[ack_offset[DWIN_W-2:0]]);
+  assign retry_reported = peer.retry_valid && peer.retry_psn == desc.st.psn &&
+      peer.retry_attempt == desc.dyn.attempt;
+
+  // A retry or resync counts only once acknowledged, because the first copy set the received bit
+  always_comb begin
+    if (desc.st.req_window) received = req_received;
+    else if (desc.dyn.retry || desc.dyn.resync) received = ack_received || retry_reported;
+    else received = rcv_received;
+  end
+
+  assign before_rack = desc.dyn.send_t1 != rack_t1 && t1_before_eq(desc.dyn.send_t1, rack_t1);
+  assign rack_expired = t1_before_eq(desc.dyn.send_t1, rack_limit);
+  assign age = now_t1 - desc.dyn.send_t1;
+  assign note_match   = note.valid && note.psn == desc.st.psn && note.req_window == desc.st.req_window;
+
+endmodule

@@ -1,0 +1,83 @@
+// Follow-up queue with merging
+
+module isz_rx_fu_queue #(
+    parameter int DEPTH = 6
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  s_valid,
+    output logic                  s_ready,
+    input  isz_loss_pkg::fu_evt_t s_data,
+    output logic                  m_valid,
+    input  logic                  m_ready,
+    output isz_loss_pkg::fu_evt_t m_data
+);
+
+  import isz_loss_pkg::*;
+
+  localparam int PTR_W = $clog2(DEPTH);
+
+  fu_evt_t             entries   [DEPTH];
+  logic    [DEPTH-1:0] used;
+  logic    [PTR_W-1:0] head;
+  logic    [PTR_W-1:0] tail;
+  logic    [DEPTH-1:0] match;
+  logic                merge;
+  logic    [PTR_W-1:0] merge_idx;
+  logic                push;
+  logic                pop;
+
+  // Find a waiting follow-up of the same connection that can take this one. The head is left
+  // out because it may leave in this cycle, and two notes are never merged.
+  always_comb begin
+    merge     = 1'b0;
+    merge_idx = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      match[i] = used[i] && PTR_W'(i) != head && entries[i].conn == s_data.conn &&
+          !(entries[i].note.valid && s_data.note.valid);
+      if (match[i] && !merge) begin
+        merge     = 1'b1;
+        merge_idx = PTR_W'(i);
+      end
+    end
+  end
+
+  assign m_valid = used[head];
+  assign m_data  = entries[head];
+  assign pop     = m_valid && m_ready;
+  assign push    = s_valid && !merge;
+  assign s_ready = merge || !used[tail] || pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used <= '0;
+      head <= '0;
+      tail <= '0;
+    end else begin
+      if (pop) begin
+        used[head] <= 1'b0;
+        head       <= head == PTR_W'(DEPTH - 1) ? '0 : head + 1'b1;
+      end
+      if (push && s_ready) begin
+        used[tail] <= 1'b1;
+        tail       <= tail == PTR_W'(DEPTH - 1) ? '0 : tail + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push && s_ready) entries[tail] <= s_data;
+    if (s_valid && merge && s_data.note.valid) entries[merge_idx].note <= s_data.note;
+  end
+
+`ifndef SYNTHESIS
+  a_merge_keeps_head :
+  assert property (@(posedge clk) disable iff (!rst_n) s_valid && merge |-> merge_idx != head);
+
+  a_output_held :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
+      m_data.conn
+  ));
+`endif
+
+endmodule

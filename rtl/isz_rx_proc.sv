@@ -1,0 +1,897 @@
+// Receive processor
+
+module isz_rx_proc #(
+    parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
+    parameter type dlv_t = isz_pkg::ulp_dlv_t,
+    parameter type cpl_t = isz_pkg::ulp_cpl_t,
+    parameter int CREDITS = 16
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             init_done,
+    output logic                                             rx_init_done,
+    input  isz_pkg::time_t                                   now,
+    input  isz_pkg::params_t                                 params,
+    // Received headers
+    input  logic                                             rx_tvalid,
+    output logic                                             rx_tready,
+    input  logic                   [                  255:0] rx_tdata,
+    input  logic                                             rx_tlast,
+    input  logic                   [                   63:0] rx_tuser,
+    // Context port
+    output logic                                             acq_valid,
+    input  logic                                             acq_ready,
+    output isz_pkg::conn_t                                   acq_conn,
+    input  logic                                             gnt_valid,
+    input  isz_pkg::conn_t                                   gnt_conn,
+    input  isz_pkg::ctx_t                                    gnt_ctx,
+    output logic                                             rel_valid,
+    output isz_pkg::conn_t                                   rel_conn,
+    output isz_pkg::seg_mask_t                               rel_mask,
+    output isz_pkg::ctx_t                                    rel_ctx,
+    // Deliveries and completions
+    output logic                                             rxd_valid,
+    output dlv_t                                             rxd,
+    input  logic                                             rxd_credit,
+    output logic                                             rxc_valid,
+    output cpl_t                                             rxc,
+    input  logic                                             rxc_credit,
+    // Held-list walk requests
+    output logic                                             held_valid,
+    input  logic                                             held_ready,
+    output isz_pkg::conn_t                                   held_conn,
+    // ACK follow-ups
+    output logic                                             fu_valid,
+    input  logic                                             fu_ready,
+    output isz_pkg::conn_t                                   fu_conn,
+    output isz_loss_pkg::fu_note_t                           fu_note,
+    // Rate events
+    output logic                                             rue_valid,
+    input  logic                                             rue_ready,
+    output isz_rue_pkg::rue_evt_t                            rue_evt,
+    // Scheduler wakes
+    output logic                                             wake_valid,
+    input  logic                                             wake_ready,
+    output isz_pkg::wake_t                                   wake,
+    // Timer requests
+    output logic                                             arm_valid,
+    input  logic                                             arm_ready,
+    output isz_pkg::arm_t                                    arm,
+    // TTT pool
+    input  logic                                             ttt_alloc_valid,
+    output logic                                             ttt_alloc_ready,
+    input  isz_pkg::pidx_t                                   ttt_alloc_idx,
+    input  logic                   [      isz_pkg::POOL_W:0] ttt_level,
+    output logic                                             ttt_req_valid,
+    input  logic                                             ttt_req_ready,
+    output logic                                             ttt_req_write,
+    output isz_pkg::pidx_t                                   ttt_req_idx,
+    output logic                   [isz_pkg::TTT_GROUPS-1:0] ttt_req_mask,
+    output isz_pkg::ttt_t                                    ttt_req_wdata,
+    input  logic                                             ttt_rsp_valid,
+    input  isz_pkg::ttt_t                                    ttt_rsp_rdata,
+    output logic                                             ttt_free_valid,
+    input  logic                                             ttt_free_ready,
+    output isz_pkg::pidx_t                                   ttt_free_idx,
+    // ITT pool
+    output logic                                             itt_req_valid,
+    input  logic                                             itt_req_ready,
+    output logic                                             itt_req_write,
+    output isz_pkg::pidx_t                                   itt_req_idx,
+    output logic                   [isz_pkg::ITT_GROUPS-1:0] itt_req_mask,
+    output isz_pkg::itt_t                                    itt_req_wdata,
+    input  logic                                             itt_rsp_valid,
+    input  isz_pkg::itt_t                                    itt_rsp_rdata,
+    // Counters and error queue
+    output isz_pkg::cnt_evt_t                                cnt,
+    output logic                                             errq_valid,
+    output isz_pkg::errq_entry_t                             errq
+);
+
+  import isz_pkg::*;
+  import isz_rx_pkg::*;
+  import isz_loss_pkg::*;
+
+  localparam int POOL_DEPTH = pool_entries(CFG);
+  localparam int SLOTS = 4;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int PENDING = 8;
+  localparam int OUT_DEPTH = SLOTS + 2;
+  localparam int OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
+  localparam int RESERVE_W = $clog2(CREDITS + 1) + 1;
+  localparam int CONN_BITS = $clog2(CFG.conns);
+  localparam int DATA_MAP_DEPTH = CFG.conns * DATA_WIN;
+  localparam int REQ_MAP_DEPTH = CFG.conns * REQ_WIN;
+  localparam int DATA_MAP_W = $clog2(DATA_MAP_DEPTH);
+  localparam int REQ_MAP_W = $clog2(REQ_MAP_DEPTH);
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [RESERVE_W-1:0] reserve_t;
+
+  assign rx_init_done = 1'b1;
+
+  // Intake
+  rx_need_t room;
+  logic     reserve_valid;
+  rx_need_t reserve;
+  logic     acq_allow;
+  logic     evt_valid;
+  logic     evt_ready;
+  rx_evt_t  evt;
+  cnt_evt_t intake_cnt;
+
+  isz_rx_intake #(
+      .CFG     (CFG),
+      .DEPTH   (PENDING),
+      .ACQUIRED(SLOTS)
+  ) u_intake (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .now          (now),
+      .params       (params),
+      .rx_tvalid    (rx_tvalid),
+      .rx_tready    (rx_tready),
+      .rx_tdata     (rx_tdata),
+      .rx_tlast     (rx_tlast),
+      .rx_tuser     (rx_tuser),
+      .room         (room),
+      .reserve_valid(reserve_valid),
+      .reserve      (reserve),
+      .acq_valid    (acq_valid),
+      .acq_ready    (acq_ready),
+      .acq_conn     (acq_conn),
+      .acq_allow    (acq_allow),
+      .evt_valid    (evt_valid),
+      .evt_ready    (evt_ready),
+      .evt          (evt),
+      .cnt          (intake_cnt)
+  );
+
+  // Pipeline registers
+  logic                 a_go;
+  logic                 b_valid;
+  logic                 b_go;
+  rx_evt_t              b_evt;
+  rx_cls_t              b_cls;
+  slot_t                b_slot;
+  logic                 b_map_read;
+  logic                 b_map_first;
+  pidx_t                b_map_idx;
+  logic                 c_valid;
+  logic                 c_go;
+  rx_evt_t              c_evt;
+  rx_cls_t              c_cls;
+  slot_t                c_slot;
+  pidx_t                c_map_idx;
+  logic                 d_valid;
+  logic                 d_done;
+  logic                 d_first;
+  conn_t                d_conn;
+  rx_need_t             d_need;
+  // The allocation was taken in stage C
+  // verilator lint_off UNUSEDSIGNAL
+  rx_act_t              d_act;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Grant slots, filled in acquire order
+  ctx_t                 slot_ctx    [SLOTS];
+  conn_t                slot_conn   [SLOTS];
+  logic     [SLOTS-1:0] slot_full;
+  slot_t                grant_ptr;
+  slot_t                a_slot;
+  logic     [ SLOT_W:0] slots_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_full  <= '0;
+      grant_ptr  <= '0;
+      a_slot     <= '0;
+      slots_busy <= '0;
+    end else begin
+      if (gnt_valid) begin
+        slot_full[grant_ptr] <= 1'b1;
+        grant_ptr            <= grant_ptr + 1'b1;
+      end
+      if (c_go) slot_full[c_slot] <= 1'b0;
+      if (a_go) a_slot <= a_slot + 1'b1;
+      slots_busy <= slots_busy + (SLOT_W + 1)'(acq_valid && acq_ready) - (SLOT_W + 1)'(c_go);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gnt_valid) begin
+      slot_ctx[grant_ptr]  <= gnt_ctx;
+      slot_conn[grant_ptr] <= gnt_conn;
+    end
+  end
+
+  assign acq_allow = slots_busy < (SLOT_W + 1)'(SLOTS);
+
+  // Place the packet in its window and start the pool reads
+  // Stage A reads only the window fields and the header fields it checks
+  // verilator lint_off UNUSEDSIGNAL
+  ctx_t      a_ctx;
+  hdr_data_t a_hdr;
+  hdr_ack_t  a_ack;
+  // verilator lint_on UNUSEDSIGNAL
+  rx_cls_t   a_cls;
+  logic      a_valid;
+  logic      a_map_read;
+  logic      a_itt_issue;
+  logic      b_free;
+  psn_t      ack_offset;
+  psn_t      rcv_offset;
+  psn_t      req_offset;
+  logic      d_itt_busy;
+  logic      d_ttt_busy;
+
+  assign a_ctx = slot_ctx[a_slot];
+  assign a_hdr = hdr_data_t'(evt.hdr);
+  assign a_ack = hdr_ack_t'(evt.hdr);
+  assign a_valid = evt_valid && slot_full[a_slot];
+
+  assign ack_offset = a_hdr.psn - a_ctx.rwin.ack_base;
+  assign rcv_offset = a_hdr.psn - a_ctx.rwin.rcv_base;
+  assign req_offset = a_hdr.psn - a_ctx.rwin.req_base;
+
+  always_comb begin
+    a_cls             = '0;
+    a_cls.req_window  = evt.ptype == PT_PULL_REQ || (evt.ptype == PT_RESYNC && a_hdr.req_window);
+    // A resync of pull data carries the retry bit, which no other resync sets
+    a_cls.pull_resync = evt.ptype == PT_RESYNC && !a_hdr.req_window && a_hdr.retry;
+    if (a_cls.req_window) begin
+      a_cls.below = req_offset[PSN_W-1];
+      a_cls.over = !a_cls.below && req_offset[PSN_W-1:RWIN_W-1] != '0;
+      a_cls.received = !a_cls.below && !a_cls.over && a_ctx.rwin.req_bitmap[req_offset[RWIN_W-2:0]];
+      a_cls.in_order = req_offset == '0;
+      a_cls.rcv_offset = 7'(req_offset[RWIN_W-2:0]);
+    end else begin
+      a_cls.below = ack_offset[PSN_W-1];
+      a_cls.over = !a_cls.below && ack_offset[PSN_W-1:DWIN_W-1] != '0;
+      a_cls.received   = !a_cls.below && !a_cls.over &&
+          (rcv_offset[PSN_W-1] || a_ctx.rwin.rcv_bitmap[rcv_offset[DWIN_W-2:0]]);
+      a_cls.acked = !a_cls.below && !a_cls.over && a_ctx.rwin.ack_bitmap[ack_offset[DWIN_W-2:0]];
+      a_cls.in_order = rcv_offset == '0;
+      a_cls.rcv_offset = rcv_offset[DWIN_W-2:0];
+      a_cls.ack_offset = ack_offset[DWIN_W-2:0];
+    end
+    a_cls.itt_read = evt.ptype == PT_PULL_DATA || a_cls.pull_resync ||
+        (evt.ptype == PT_NACK && (a_hdr.nack_kind == NK_RNR || a_hdr.nack_kind == NK_CIE));
+    a_cls.itt_in_range = 32'(a_hdr.itt_idx) < POOL_DEPTH;
+    a_cls.rcv_delta = a_ack.rcv_base - a_ctx.peer.rcv_base;
+    a_cls.ack_delta = a_ack.ack_base - a_ctx.peer.ack_base;
+    a_cls.req_delta = a_ack.req_base - a_ctx.peer.req_base;
+    a_cls.rtt_sample = evt.rtt_partial - a_ack.residence;
+    a_cls.rnr_deadline = now + time_t'(evt.delay_ns);
+  end
+
+  assign a_map_read = evt.ptype == PT_PUSH || evt.ptype == PT_PULL_REQ ||
+      (evt.ptype == PT_RESYNC && !a_cls.pull_resync);
+  // Issue a pool read only into an empty next stage, so the read's valid never
+  // waits on a pool ready through the stages behind it
+  assign a_itt_issue = a_valid && !b_valid && a_cls.itt_read && a_cls.itt_in_range && !d_itt_busy;
+  assign a_go = a_valid && b_free && (!(a_cls.itt_read && a_cls.itt_in_range) ||
+                                      (a_itt_issue && itt_req_ready));
+  assign evt_ready = a_go;
+
+  // PSN map, one RAM per window
+  logic  [DATA_MAP_W-1:0] data_map_raddr;
+  logic  [DATA_MAP_W-1:0] data_map_waddr;
+  logic  [ REQ_MAP_W-1:0] req_map_raddr;
+  logic  [ REQ_MAP_W-1:0] req_map_waddr;
+  pidx_t                  data_map_rdata;
+  pidx_t                  req_map_rdata;
+  logic                   data_map_write;
+  logic                   req_map_write;
+
+  assign data_map_raddr = DATA_MAP_W'({evt.conn[CONN_BITS-1:0], a_hdr.psn[DWIN_W-2:0]});
+  assign req_map_raddr  = REQ_MAP_W'({evt.conn[CONN_BITS-1:0], a_hdr.psn[RWIN_W-2:0]});
+  assign data_map_waddr = DATA_MAP_W'({d_conn[CONN_BITS-1:0], d_act.map_psn[DWIN_W-2:0]});
+  assign req_map_waddr  = REQ_MAP_W'({d_conn[CONN_BITS-1:0], d_act.map_psn[RWIN_W-2:0]});
+  assign data_map_write = d_valid && d_first && d_act.map_write && !d_act.map_req_window;
+  assign req_map_write  = d_valid && d_first && d_act.map_write && d_act.map_req_window;
+
+  isz_ram_1r1w #(
+      .DEPTH(DATA_MAP_DEPTH),
+      .WIDTH(POOL_W)
+  ) u_data_map (
+      .clk  (clk),
+      .re   (a_go && a_map_read && !a_cls.req_window),
+      .raddr(data_map_raddr),
+      .rdata(data_map_rdata),
+      .we   (data_map_write),
+      .waddr(data_map_waddr),
+      .wdata(d_act.map_idx)
+  );
+
+  isz_ram_1r1w #(
+      .DEPTH(REQ_MAP_DEPTH),
+      .WIDTH(POOL_W)
+  ) u_req_map (
+      .clk  (clk),
+      .re   (a_go && a_map_read && a_cls.req_window),
+      .raddr(req_map_raddr),
+      .rdata(req_map_rdata),
+      .we   (req_map_write),
+      .waddr(req_map_waddr),
+      .wdata(d_act.map_idx)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid     <= 1'b0;
+      b_map_first <= 1'b0;
+    end else begin
+      if (a_go) b_valid <= 1'b1;
+      else if (b_go) b_valid <= 1'b0;
+      b_map_first <= a_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_go) begin
+      b_evt      <= evt;
+      b_cls      <= a_cls;
+      b_slot     <= a_slot;
+      b_map_read <= a_map_read;
+    end
+  end
+
+  // Follow the PSN map to the TTT entry
+  pidx_t            b_map_current;
+  // verilator lint_off UNUSEDSIGNAL
+  hdr_data_t        b_hdr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic             b_ttt_need;
+  logic             b_ttt_issue;
+  logic             c_free;
+  rx_cls_t          b_cls_out;
+  logic      [23:0] b_sample;
+  logic      [23:0] b_srtt;
+
+  assign b_map_current = b_map_first ? (b_cls.req_window ? req_map_rdata : data_map_rdata) :
+      b_map_idx;
+  assign b_hdr = hdr_data_t'(b_evt.hdr);
+
+  always_ff @(posedge clk) begin
+    if (b_map_first) b_map_idx <= b_map_current;
+  end
+  assign b_ttt_need = b_map_read && b_cls.received && 32'(b_map_current) < POOL_DEPTH &&
+      ((b_evt.ptype == PT_PUSH && b_hdr.retry) ||
+       (b_evt.ptype == PT_RESYNC && !b_cls.pull_resync && (b_cls.req_window || !b_cls.acked)));
+  assign b_ttt_issue = b_valid && !c_valid && b_ttt_need && !d_ttt_busy;
+  assign b_go = b_valid && c_free && (!b_ttt_need || (b_ttt_issue && ttt_req_ready));
+
+  assign b_srtt = slot_ctx[b_slot].snd.srtt;
+  assign b_sample = b_cls.rtt_sample[31] ? '0 :
+      (b_cls.rtt_sample[31:24] != '0 ? 24'hff_ffff : b_cls.rtt_sample[23:0]);
+
+  always_comb begin
+    b_cls_out            = b_cls;
+    b_cls_out.ttt_read   = b_ttt_need;
+    b_cls_out.srtt_delta = {1'b0, b_sample} - {1'b0, b_srtt};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) c_valid <= 1'b0;
+    else if (b_go) c_valid <= 1'b1;
+    else if (c_go) c_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_go) begin
+      c_evt     <= b_evt;
+      c_cls     <= b_cls_out;
+      c_slot    <= b_slot;
+      c_map_idx <= b_map_current;
+    end
+  end
+
+  // Pool responses in request order
+  logic       itt_rsp_ready;
+  logic       itt_rsp_held;
+  itt_t       itt_rsp;
+  logic       ttt_rsp_ready;
+  logic       ttt_rsp_held;
+  ttt_t       ttt_rsp;
+  logic [2:0] itt_rsp_level;
+  logic [2:0] ttt_rsp_level;
+  logic       c_itt_need;
+  logic       c_ttt_need;
+
+  isz_fifo #(
+      .T    (itt_t),
+      .DEPTH(4)
+  ) u_itt_rsp (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(itt_rsp_valid),
+      .s_ready(itt_rsp_ready),
+      .s_data (itt_rsp_rdata),
+      .m_valid(itt_rsp_held),
+      .m_ready(c_go && c_itt_need),
+      .m_data (itt_rsp),
+      .level  (itt_rsp_level)
+  );
+
+  isz_fifo #(
+      .T    (ttt_t),
+      .DEPTH(4)
+  ) u_ttt_rsp (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(ttt_rsp_valid),
+      .s_ready(ttt_rsp_ready),
+      .s_data (ttt_rsp_rdata),
+      .m_valid(ttt_rsp_held),
+      .m_ready(c_go && c_ttt_need),
+      .m_data (ttt_rsp),
+      .level  (ttt_rsp_level)
+  );
+
+  // Decide the event
+  ctx_t    c_ctx;
+  rx_act_t recv_act;
+  rx_act_t ack_act;
+  rx_act_t c_act;
+  logic    c_is_ack;
+  atag_t   atag;
+
+  assign c_ctx      = slot_ctx[c_slot];
+  assign c_itt_need = c_cls.itt_read && c_cls.itt_in_range;
+  assign c_ttt_need = c_cls.ttt_read;
+  assign c_is_ack   = c_evt.ptype == PT_BACK || c_evt.ptype == PT_EACK || c_evt.ptype == PT_NACK;
+
+  isz_rx_recv u_recv (
+      .evt            (c_evt),
+      .cls            (c_cls),
+      .ctx            (c_ctx),
+      .now            (now),
+      .params         (params),
+      .map_idx        (c_map_idx),
+      .ttt            (ttt_rsp),
+      .itt            (itt_rsp),
+      .ttt_alloc_valid(ttt_alloc_valid),
+      .ttt_alloc_idx  (ttt_alloc_idx),
+      .ttt_level      (ttt_level),
+      .atag           (atag),
+      .act            (recv_act)
+  );
+
+  isz_rx_ack u_ack (
+      .evt(c_evt),
+      .cls(c_cls),
+      .ctx(c_ctx),
+      .now(now),
+      .itt(itt_rsp),
+      .act(ack_act)
+  );
+
+  assign c_act = c_is_ack ? ack_act : recv_act;
+  assign c_go  = c_valid && (!d_valid || d_done) && (!c_itt_need || itt_rsp_held) &&
+      (!c_ttt_need || ttt_rsp_held);
+  assign c_free = !c_valid || c_go;
+  assign b_free = !b_valid || b_go;
+
+  assign ttt_alloc_ready = c_go && c_act.ttt_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) atag <= '0;
+    else if (ttt_alloc_ready && ttt_alloc_valid) atag <= atag + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_valid <= 1'b0;
+      d_first <= 1'b0;
+    end else begin
+      if (c_go) d_valid <= 1'b1;
+      else if (d_done) d_valid <= 1'b0;
+      d_first <= c_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c_go) begin
+      d_act  <= c_act;
+      d_conn <= c_evt.conn;
+      d_need <= c_evt.need;
+    end
+  end
+
+  // Write the pools, post the results and release
+  localparam int TTT_WRITES = TTT_LINKS + 1;
+  localparam int ITT_WRITES = 2;
+
+  ttt_write_t [TTT_WRITES-1:0] ttt_writes;
+  itt_write_t [ITT_WRITES-1:0] itt_writes;
+  logic       [TTT_WRITES-1:0] ttt_done;
+  logic       [ITT_WRITES-1:0] itt_done;
+  logic                        free_done;
+  logic       [TTT_WRITES-1:0] ttt_pending;
+  logic       [ITT_WRITES-1:0] itt_pending;
+  // verilator lint_off UNUSEDSIGNAL
+  ttt_write_t                  ttt_next;
+  itt_write_t                  itt_next;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [TTT_WRITES-1:0] ttt_next_onehot;
+  logic       [ITT_WRITES-1:0] itt_next_onehot;
+  logic                        ttt_write_go;
+  logic                        itt_write_go;
+  logic                        free_pending;
+
+  // Expand each link write into an entry write. Every link field gets the value, and the mask
+  // picks the one group.
+  always_comb begin
+    ttt_writes[0] = d_act.ttt_entry;
+    for (int w = 1; w < TTT_WRITES; w++) begin
+      ttt_writes[w]                = '0;
+      ttt_writes[w].valid          = d_act.ttt_links[w-1].valid;
+      ttt_writes[w].idx            = d_act.ttt_links[w-1].idx;
+      ttt_writes[w].mask           = d_act.ttt_links[w-1].mask;
+      ttt_writes[w].data.list_prev = d_act.ttt_links[w-1].link;
+      ttt_writes[w].data.list_next = d_act.ttt_links[w-1].link;
+      ttt_writes[w].data.work_next = d_act.ttt_links[w-1].link;
+      ttt_writes[w].data.nack_prev = d_act.ttt_links[w-1].link;
+      ttt_writes[w].data.nack_next = d_act.ttt_links[w-1].link;
+    end
+    itt_writes[0]               = d_act.itt_entry;
+    itt_writes[1]               = '0;
+    itt_writes[1].valid         = d_act.itt_link.valid;
+    itt_writes[1].idx           = d_act.itt_link.idx;
+    itt_writes[1].mask          = d_act.itt_link.mask;
+    itt_writes[1].data.q_next   = d_act.itt_link.link;
+    itt_writes[1].data.rsn_next = d_act.itt_link.link;
+  end
+
+  always_comb begin
+    for (int w = 0; w < TTT_WRITES; w++) ttt_pending[w] = ttt_writes[w].valid && !ttt_done[w];
+    for (int w = 0; w < ITT_WRITES; w++) itt_pending[w] = itt_writes[w].valid && !itt_done[w];
+  end
+
+  // Pick the lowest write not yet accepted
+  assign ttt_next_onehot = ttt_pending & (~ttt_pending + 1'b1);
+  assign itt_next_onehot = itt_pending & (~itt_pending + 1'b1);
+
+  always_comb begin
+    ttt_next = '0;
+    itt_next = '0;
+    for (int w = 0; w < TTT_WRITES; w++) if (ttt_next_onehot[w]) ttt_next = ttt_writes[w];
+    for (int w = 0; w < ITT_WRITES; w++) if (itt_next_onehot[w]) itt_next = itt_writes[w];
+  end
+
+  assign d_ttt_busy = d_valid && ttt_pending != '0;
+  assign d_itt_busy = d_valid && itt_pending != '0;
+  assign free_pending = d_valid && d_act.ttt_free && !free_done;
+  assign ttt_write_go = d_ttt_busy && ttt_req_ready;
+  assign itt_write_go = d_itt_busy && itt_req_ready;
+
+  assign d_done = d_valid && (!d_ttt_busy || (ttt_write_go && (ttt_pending == ttt_next_onehot))) &&
+      (!d_itt_busy || (itt_write_go && (itt_pending == itt_next_onehot))) &&
+      (!free_pending || ttt_free_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ttt_done  <= '0;
+      itt_done  <= '0;
+      free_done <= 1'b0;
+    end else if (d_done || !d_valid) begin
+      ttt_done  <= '0;
+      itt_done  <= '0;
+      free_done <= 1'b0;
+    end else begin
+      if (ttt_write_go) ttt_done <= ttt_done | ttt_next_onehot;
+      if (itt_write_go) itt_done <= itt_done | itt_next_onehot;
+      if (free_pending && ttt_free_ready) free_done <= 1'b1;
+    end
+  end
+
+  // Give each pool port to the writes first, then to the reads
+  assign ttt_req_valid = d_ttt_busy || b_ttt_issue;
+  assign ttt_req_write = d_ttt_busy;
+  assign ttt_req_idx = d_ttt_busy ? ttt_next.idx : b_map_current;
+  assign ttt_req_mask = d_ttt_busy ? ttt_next.mask : '0;
+  assign ttt_req_wdata = ttt_next.data;
+
+  assign itt_req_valid = d_itt_busy || a_itt_issue;
+  assign itt_req_write = d_itt_busy;
+  assign itt_req_idx = d_itt_busy ? itt_next.idx : pidx_t'(a_hdr.itt_idx);
+  assign itt_req_mask = d_itt_busy ? itt_next.mask : '0;
+  assign itt_req_wdata = itt_next.data;
+
+  assign ttt_free_valid = free_pending;
+  assign ttt_free_idx = d_act.ttt_free_idx;
+
+  // Advance the receive windows on release
+  ctx_t release_ctx;
+  psn_t rcv_base;
+  psn_t ack_base;
+  psn_t req_base;
+  logic [DATA_WIN-1:0] rcv_bitmap;
+  logic [DATA_WIN-1:0] ack_bitmap;
+  logic [REQ_WIN-1:0] req_bitmap;
+
+  isz_rx_advance #(
+      .WIDTH(DATA_WIN)
+  ) u_rcv_advance (
+      .base      (d_act.ctx.rwin.rcv_base),
+      .bitmap    (d_act.ctx.rwin.rcv_bitmap),
+      .new_base  (rcv_base),
+      .new_bitmap(rcv_bitmap)
+  );
+
+  isz_rx_advance #(
+      .WIDTH(DATA_WIN)
+  ) u_ack_advance (
+      .base      (d_act.ctx.rwin.ack_base),
+      .bitmap    (d_act.ctx.rwin.ack_bitmap),
+      .new_base  (ack_base),
+      .new_bitmap(ack_bitmap)
+  );
+
+  isz_rx_advance #(
+      .WIDTH(REQ_WIN)
+  ) u_req_advance (
+      .base      (d_act.ctx.rwin.req_base),
+      .bitmap    (d_act.ctx.rwin.req_bitmap),
+      .new_base  (req_base),
+      .new_bitmap(req_bitmap)
+  );
+
+  always_comb begin
+    release_ctx                 = d_act.ctx;
+    release_ctx.rwin.rcv_base   = rcv_base;
+    release_ctx.rwin.rcv_bitmap = rcv_bitmap;
+    release_ctx.rwin.ack_base   = ack_base;
+    release_ctx.rwin.ack_bitmap = ack_bitmap;
+    release_ctx.rwin.req_base   = req_base;
+    release_ctx.rwin.req_bitmap = req_bitmap;
+  end
+
+  assign rel_valid = d_done;
+  assign rel_conn  = d_conn;
+  assign rel_mask  = d_act.mask;
+  assign rel_ctx   = release_ctx;
+
+  // Outputs on the first cycle of stage D
+  logic d_out;
+
+  assign d_out = d_valid && d_first;
+
+  always_comb begin
+    rxd         = '0;
+    rxd.conn    = d_act.dlv.conn;
+    rxd.op      = d_act.dlv.op;
+    rxd.rsn     = d_act.dlv.rsn;
+    rxd.psn     = d_act.dlv.psn;
+    rxd.length  = d_act.dlv.length;
+    rxd.handle  = d_act.dlv.handle;
+    rxd.ttt_idx = d_act.dlv.ttt_idx;
+    rxd.atag    = d_act.dlv.atag;
+    rxd.retry   = d_act.dlv.retry;
+    rxc         = '0;
+    rxc.conn    = d_act.cpl.conn;
+    rxc.op      = d_act.cpl.op;
+    rxc.tag     = d_act.cpl.tag;
+    rxc.rsn     = d_act.cpl.rsn;
+    rxc.status  = d_act.cpl.status;
+    rxc.code    = d_act.cpl.code;
+    rxc.length  = d_act.cpl.length;
+  end
+
+  assign rxd_valid  = d_out && d_act.dlv_valid;
+  assign rxc_valid  = d_out && d_act.cpl_valid;
+  assign cnt        = intake_cnt | (d_out ? d_act.cnt : '0);
+  assign errq_valid = d_out && d_act.errq_valid;
+  assign errq       = d_act.errq;
+
+  // Output FIFOs
+  fu_evt_t                                 fu_in;
+  isz_rue_pkg::rue_evt_t                   rue_in;
+  wake_t                                   wake_in;
+  arm_t                                    arm_in;
+  fu_evt_t                                 fu_out;
+  logic                                    held_push_ready;
+  logic                                    fu_push_ready;
+  logic                                    rue_push_ready;
+  logic                                    wake_push_ready;
+  logic                                    arm_push_ready;
+  logic                  [OUT_LEVEL_W-1:0] held_level;
+  logic                  [OUT_LEVEL_W-1:0] rue_level;
+  logic                  [OUT_LEVEL_W-1:0] wake_level;
+  logic                  [OUT_LEVEL_W-1:0] arm_level;
+
+  always_comb begin
+    fu_in.conn       = d_conn;
+    fu_in.note       = d_act.fu_note;
+
+    rue_in           = '0;
+    rue_in.conn      = d_conn;
+    rue_in.gen       = d_act.ctx.ctl.gen;
+    rue_in.kind      = d_act.sample.kind;
+    rue_in.state     = d_act.ctx.cc.state;
+    rue_in.acked     = d_act.sample.acked;
+    rue_in.t1        = d_act.sample.t1;
+    rue_in.rx_time   = d_act.sample.rx_time;
+    rue_in.residence = d_act.sample.residence;
+
+    wake_in.conn     = d_conn;
+    wake_in.ack      = d_act.wake_ack;
+
+    arm_in.id        = {d_conn, d_act.arm_kind};
+    arm_in.cancel    = 1'b0;
+    arm_in.deadline  = d_act.arm_deadline;
+  end
+
+  isz_fifo #(
+      .T    (conn_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_held_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(d_out && d_act.held_valid),
+      .s_ready(held_push_ready),
+      .s_data (d_conn),
+      .m_valid(held_valid),
+      .m_ready(held_ready),
+      .m_data (held_conn),
+      .level  (held_level)
+  );
+
+  // Merge follow-ups of one connection, because one walk serves all the ACKs before it. Skip a
+  // follow-up the queue cannot take, so a slow walk never holds up the stream. The retransmit
+  // timer is armed while packets are in flight, and its walk frees what this one would have.
+  isz_rx_fu_queue #(
+      .DEPTH(OUT_DEPTH)
+  ) u_fu_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(d_out && d_act.fu_valid),
+      .s_ready(fu_push_ready),
+      .s_data (fu_in),
+      .m_valid(fu_valid),
+      .m_ready(fu_ready),
+      .m_data (fu_out)
+  );
+
+  assign fu_conn = fu_out.conn;
+  assign fu_note = fu_out.note;
+
+  isz_fifo #(
+      .T    (isz_rue_pkg::rue_evt_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_rue_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(d_out && d_act.rue_valid),
+      .s_ready(rue_push_ready),
+      .s_data (rue_in),
+      .m_valid(rue_valid),
+      .m_ready(rue_ready),
+      .m_data (rue_evt),
+      .level  (rue_level)
+  );
+
+  isz_fifo #(
+      .T    (wake_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_wake_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(d_out && d_act.wake_valid),
+      .s_ready(wake_push_ready),
+      .s_data (wake_in),
+      .m_valid(wake_valid),
+      .m_ready(wake_ready),
+      .m_data (wake),
+      .level  (wake_level)
+  );
+
+  isz_fifo #(
+      .T    (arm_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_arm_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(d_out && d_act.arm_valid),
+      .s_ready(arm_push_ready),
+      .s_data (arm_in),
+      .m_valid(arm_valid),
+      .m_ready(arm_ready),
+      .m_data (arm),
+      .level  (arm_level)
+  );
+
+  // Reserve output slots from intake until release
+  reserve_t reserved_dlv;
+  reserve_t reserved_cpl;
+  reserve_t reserved_held;
+  reserve_t reserved_rue;
+  reserve_t reserved_wake;
+  reserve_t reserved_arm;
+  reserve_t dlv_credits;
+  reserve_t cpl_credits;
+  rx_need_t take;
+  rx_need_t give;
+
+  assign take = reserve_valid ? reserve : '0;
+  assign give = d_done ? d_need : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_dlv  <= '0;
+      reserved_cpl  <= '0;
+      reserved_held <= '0;
+      reserved_rue  <= '0;
+      reserved_wake <= '0;
+      reserved_arm  <= '0;
+      dlv_credits   <= reserve_t'(CREDITS);
+      cpl_credits   <= reserve_t'(CREDITS);
+    end else begin
+      reserved_dlv  <= reserved_dlv + reserve_t'(take.dlv) - reserve_t'(give.dlv);
+      reserved_cpl  <= reserved_cpl + reserve_t'(take.cpl) - reserve_t'(give.cpl);
+      reserved_held <= reserved_held + reserve_t'(take.held) - reserve_t'(give.held);
+      reserved_rue  <= reserved_rue + reserve_t'(take.rue) - reserve_t'(give.rue);
+      reserved_wake <= reserved_wake + reserve_t'(take.wake) - reserve_t'(give.wake);
+      reserved_arm  <= reserved_arm + reserve_t'(take.arm) - reserve_t'(give.arm);
+      dlv_credits   <= dlv_credits + reserve_t'(rxd_credit) - reserve_t'(rxd_valid);
+      cpl_credits   <= cpl_credits + reserve_t'(rxc_credit) - reserve_t'(rxc_valid);
+    end
+  end
+
+  always_comb begin
+    room.dlv  = dlv_credits > reserved_dlv;
+    room.cpl  = cpl_credits > reserved_cpl;
+    room.held = reserve_t'(held_level) + reserved_held < reserve_t'(OUT_DEPTH);
+    room.rue  = reserve_t'(rue_level) + reserved_rue < reserve_t'(OUT_DEPTH);
+    room.wake = reserve_t'(wake_level) + reserved_wake < reserve_t'(OUT_DEPTH);
+    room.arm  = reserve_t'(arm_level) + reserved_arm < reserve_t'(OUT_DEPTH);
+  end
+
+`ifndef SYNTHESIS
+  a_grant_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) gnt_valid |-> !slot_full[grant_ptr]);
+
+  a_grant_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) a_valid |-> slot_conn[a_slot] == evt.conn);
+
+  a_slots_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_busy <= (SLOT_W + 1)'(SLOTS));
+
+  a_release_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_out |-> (!d_act.held_valid || held_push_ready) &&
+                (!d_act.rue_valid || rue_push_ready) && (!d_act.wake_valid || wake_push_ready) &&
+                (!d_act.arm_valid || arm_push_ready));
+
+  a_delivery_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_out |-> (!d_act.dlv_valid || d_need.dlv) && (!d_act.cpl_valid || d_need.cpl) &&
+                (!d_act.held_valid || d_need.held) &&
+                (!d_act.rue_valid || d_need.rue) && (!d_act.wake_valid || d_need.wake) &&
+                (!d_act.arm_valid || d_need.arm));
+
+  c_follow_up_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) d_out && d_act.fu_valid && !fu_push_ready);
+
+  a_credits_positive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!rxd_valid || dlv_credits != '0) && (!rxc_valid || cpl_credits != '0));
+
+  a_response_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!itt_rsp_valid || itt_rsp_ready) && (!ttt_rsp_valid || ttt_rsp_ready));
+
+  a_responses_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) itt_rsp_level <= 3'd2 && ttt_rsp_level <= 3'd2);
+
+  a_take_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) ttt_alloc_ready |-> ttt_alloc_valid);
+
+  a_write_before_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid |-> !free_pending || ttt_free_ready);
+`endif
+
+endmodule
