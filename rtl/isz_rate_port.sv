@@ -1,0 +1,155 @@
+// Rate results into the context
+
+module isz_rate_port #(
+    parameter int DEPTH = 32,
+    parameter int MAX_HELD = 4
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    // Results of the rate-update engine
+    input  logic                  res_valid,
+    input  isz_rue_pkg::rue_res_t res,
+    output logic                  room,
+    // Context store, rate port
+    output logic                  acq_valid,
+    input  logic                  acq_ready,
+    output isz_pkg::conn_t        acq_conn,
+    input  logic                  gnt_valid,
+    input  isz_pkg::conn_t        gnt_conn,
+    input  isz_pkg::ctx_t         gnt_ctx,
+    output logic                  rel_valid,
+    output isz_pkg::conn_t        rel_conn,
+    output isz_pkg::seg_mask_t    rel_mask,
+    output isz_pkg::ctx_t         rel_ctx,
+    // Retriggered events
+    output logic                  retrig_valid,
+    input  logic                  retrig_ready,
+    output isz_rue_pkg::rue_evt_t retrig_evt,
+    output logic                  stale
+);
+
+  import isz_pkg::*;
+
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int LEVEL_W = $clog2(DEPTH + 1);
+  localparam int HELD_W = $clog2(MAX_HELD + 1);
+  localparam int RETRIG_DEPTH = 4;
+  // Engine latency plus margin: results already in the pipeline must find a slot
+  localparam int ENGINE_SLOTS = 17;
+
+  // Result queue with separate acquire and grant pointers
+  isz_rue_pkg::rue_res_t              results  [DEPTH];
+  logic                  [PTR_W-1:0]  write_ptr;
+  logic                  [PTR_W-1:0]  acquire_ptr;
+  logic                  [PTR_W-1:0]  grant_ptr;
+  logic                  [LEVEL_W-1:0] level;
+  logic                  [LEVEL_W-1:0] unacquired;
+  logic                  [HELD_W-1:0] held;
+  logic                  [2:0]        retrig_level;
+  logic                  [2:0]        retrig_promised;
+  logic                               acquire;
+  logic                               grant;
+
+  assign room      = (int'(level) + ENGINE_SLOTS) < DEPTH;
+  assign acquire   = acq_valid && acq_ready;
+  assign grant     = gnt_valid;
+  assign acq_valid = (unacquired != 0) && (int'(held) < MAX_HELD) &&
+                     (int'(retrig_level) + int'(retrig_promised) < RETRIG_DEPTH);
+  assign acq_conn  = results[acquire_ptr].conn;
+
+  always_ff @(posedge clk) begin
+    if (res_valid) results[write_ptr] <= res;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr       <= '0;
+      acquire_ptr     <= '0;
+      grant_ptr       <= '0;
+      level           <= '0;
+      unacquired      <= '0;
+      held            <= '0;
+      retrig_promised <= '0;
+    end else begin
+      if (res_valid) write_ptr <= write_ptr + 1'b1;
+      if (acquire) acquire_ptr <= acquire_ptr + 1'b1;
+      if (grant) grant_ptr <= grant_ptr + 1'b1;
+      level      <= level + LEVEL_W'(res_valid) - LEVEL_W'(grant);
+      unacquired <= unacquired + LEVEL_W'(res_valid) - LEVEL_W'(acquire);
+      held       <= held + HELD_W'(acquire) - HELD_W'(grant);
+      retrig_promised <= retrig_promised + 3'(acquire) - 3'(grant);
+    end
+  end
+
+  // Apply the result under the lock and release at once
+  // Only the connection, generation and new state of a queued result are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  isz_rue_pkg::rue_res_t current;
+  logic                  retrig_space;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  match;
+  logic                  retrigger;
+  isz_rue_pkg::rue_evt_t next_evt;
+
+  assign current = results[grant_ptr];
+  assign match   = (gnt_ctx.ctl.gen == current.gen) && (gnt_ctx.ctl.state == CONN_ACTIVE);
+
+  always_comb begin
+    rel_ctx   = gnt_ctx;
+    rel_mask  = '0;
+    retrigger = 1'b0;
+    if (match) begin
+      rel_ctx.cc.state   = current.state;
+      rel_ctx.cc.pending = 1'b0;
+      if (gnt_ctx.cc.retrigger) begin
+        rel_ctx.cc.retrigger = 1'b0;
+        rel_ctx.cc.pending   = 1'b1;
+        retrigger            = 1'b1;
+      end
+      rel_mask = seg_mask_t'(1) << SEG_CC;
+    end
+  end
+
+  assign rel_valid = grant;
+  assign rel_conn  = gnt_conn;
+  assign stale     = grant && !match;
+
+  // Build the retriggered event from the stored sample
+  always_comb begin
+    next_evt           = '0;
+    next_evt.conn      = gnt_conn;
+    next_evt.gen       = gnt_ctx.ctl.gen;
+    next_evt.kind      = gnt_ctx.cc.sample_kind;
+    next_evt.acked     = gnt_ctx.cc.sample_acked;
+    next_evt.t1        = gnt_ctx.cc.sample_t1;
+    next_evt.rx_time   = gnt_ctx.cc.sample_rx_time;
+    next_evt.residence = gnt_ctx.cc.sample_residence;
+    next_evt.state     = current.state;
+  end
+
+  isz_fifo #(
+      .T    (isz_rue_pkg::rue_evt_t),
+      .DEPTH(RETRIG_DEPTH)
+  ) u_retrig (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(grant && retrigger),
+      .s_ready(retrig_space),
+      .s_data (next_evt),
+      .m_valid(retrig_valid),
+      .m_ready(retrig_ready),
+      .m_data (retrig_evt),
+      .level  (retrig_level)
+  );
+
+`ifndef SYNTHESIS
+  a_no_overflow : assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid |-> (int'(level) < DEPTH) || grant);
+  a_grant_in_order : assert property (@(posedge clk) disable iff (!rst_n)
+    gnt_valid |-> (gnt_conn == current.conn) && (held != 0));
+  a_retrig_space : assert property (@(posedge clk) disable iff (!rst_n)
+    grant && retrigger |-> retrig_space);
+  a_held_bound : assert property (@(posedge clk) disable iff (!rst_n) int'(held) <= MAX_HELD);
+`endif
+
+endmodule
