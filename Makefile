@@ -13,7 +13,12 @@ endif
 # Builds for lint and elab, each a file list (in rtl/, else from the top) and its top module
 BUILDS := \
 	dv/unit/common/lint.f:tb_common_lint \
-	dv/unit/common/lint_macros.f:tb_common_lint
+	dv/unit/common/lint_macros.f:tb_common_lint \
+	isz_ctx_store.f:isz_ctx_store \
+	isz_timer_wheel.f:isz_timer_wheel \
+	isz_rue.f:isz_rue \
+	isz_transport.f:isz_transport \
+	syn/isz_transport_c256.f:isz_transport_c256
 
 # Resolve each build to a file list, a top module and a log name
 FOR_EACH_BUILD = index=0; for build in $(BUILDS); do \
@@ -27,7 +32,7 @@ lint:
 	@mkdir -p build/lint
 	@$(FOR_EACH_BUILD) \
 		echo "lint: $$list $$top: verilator"; \
-		verilator --lint-only -Wall lint/verilator.vlt -F $$list --top-module $$top \
+		verilator --lint-only -Wall lint/verilator.vlt $$(ls lint/$$top.vlt 2>/dev/null) -F $$list --top-module $$top \
 			> build/lint/$$log.verilator.log 2>&1 || { cat build/lint/$$log.verilator.log; exit 1; }; \
 		echo "lint: $$list $$top: slang"; \
 		slang -Werror --top $$top -F $$list -q \

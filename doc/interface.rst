@@ -864,7 +864,13 @@ A new push or pull request takes a target transaction (TTT) entry and a
 delivery slot, and its received bit is set. It is then delivered, or on an
 ordered connection delivered, held or refused (see `Delivery order`_). If no
 TTT entry or no delivery slot is free, the packet is dropped unacknowledged
-and counted, and the sender's loss recovery resends it.
+and counted, and the sender's loss recovery resends it. The block holds 16
+delivery slots and 16 completion slots for the receive path, each freed when
+the ULP takes the delivery or completion. Only new pushes and pull requests
+need a delivery slot, and only new pull data on an unordered connection needs
+a completion slot. ACKs, NACKs, NACK queries and resyncs need neither, so a
+ULP that takes its deliveries and completions at once never sees sustained
+``RX_DROP_NO_SLOT`` drops.
 
 New pull data is matched to the initiator transaction named by ``itt_idx``.
 Its received and acknowledged bits are both set. If the entry is a pull of
@@ -1077,7 +1083,9 @@ When the peer's acknowledged base has trailed its received base, without
 moving, for ``lost_nack_timeout_ns``, the initiator sends a NACK query, and it
 repeats the query every ``lost_nack_timeout_ns`` while that holds. The target
 answers a query with the NACK of the head of its NACK list, or with
-``NK_NONE_PENDING`` when the list is empty. The initiator takes no action on
+``NK_NONE_PENDING`` when the list is empty. With ``NK_NONE_PENDING`` the
+target also owes an ACK, so a lost final ACK of a burst is replaced and the
+pushes it acknowledged complete. The initiator takes no other action on
 ``NK_NONE_PENDING``. A target ULP that is slow to answer therefore causes
 queries and ``NK_NONE_PENDING`` answers but never a retry-exhausted
 completion. An RNR NACK lost twice is recovered by the third query.
@@ -1193,8 +1201,10 @@ while any ITT entry is free. A pull is taken only while more than
 pool size minus ``itt_push_reserve`` (7,168 at the default configuration and
 896 at 256 connections), spends one per pull it presents and gets one back
 per ``pull_credit`` pulse. The block pulses ``pull_credit`` once when the ITT
-entry of each accepted pull is freed, whatever its status. This can be later
-than the completion. Change ``itt_push_reserve`` only while no pull is
+entry of each accepted pull is freed, whatever its status. The pulse is not
+ordered against the completion stream: it can come before the ULP has taken
+the pull's completion, when the completion waits behind backpressure, or
+after it, when the entry waits behind an earlier RSN. Change ``itt_push_reserve`` only while no pull is
 outstanding. A ULP that presents a pull without a credit stalls the request
 stream until an entry is freed.
 
@@ -1570,20 +1580,21 @@ connection's state.
    * - 0x0108
      - ``CMD_CWND``
      - RW
-     - Initial congestion window, rate-update format
+     - [23:0] initial congestion window, rate-update format
    * - 0x010C
      - ``CMD_FABRIC_TARGET``
      - RW
-     - Fabric delay target, rate-update format
+     - [13:0] fabric delay target, rate-update format
    * - 0x0110
      - ``CMD_ENDPOINT_TARGET``
      - RW
-     - Endpoint delay target, rate-update format
+     - [13:0] endpoint delay target, rate-update format
    * - 0x0114
      - ``COMMAND``
      - RW
      - Write: [2:0] ``OPCODE``, [26:16] ``CONN``. Read: the same fields of
-       the last command, [30] ``ERROR``, [31] ``BUSY``
+       the last command written, accepted or refused, [30] ``ERROR``,
+       [31] ``BUSY``
    * - 0x0120
      - ``RES_CTL``
      - RO
@@ -1628,7 +1639,8 @@ connection's state.
    * - 0x0300 to 0x03FC
      - Rate-update parameters
      - RW
-     - See `Rate-update engine`_
+     - See `Rate-update engine`_. Words past the last defined one read as
+       zero and ignore writes
    * - 0x0400
      - ``DESC_LEVEL``
      - RO

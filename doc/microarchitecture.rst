@@ -125,7 +125,7 @@ round-robin arbiter. A write changes only the groups in its mask.
 =========  ======================================  =====================
 pool       access ports                            free ports
 =========  ======================================  =====================
-desc       0 tx_sched, 1 loss                      0 loss
+desc       0 tx_sched, 1 loss, 2 txn walk          0 loss, 1 txn walk
 ITT        0 txn, 1 txn walk, 2 tx_sched,          0 txn walk
            3 rx_proc, 4 loss
 TTT        0 rx_proc, 1 txn, 2 tx_sched, 3 loss    0 txn, 1 loss
@@ -202,6 +202,8 @@ rate_port → rue        valid/ready    retriggered rate event
 rue → tx_sched         valid          result (``rue_res_t``) to rate table
 rue → rate_port        valid          result, written to the CC segment
 loss → txn             req/rsp        completion walk (conn, context)
+regs → txn             valid/ready    teardown walk request (conn)
+loss → txn             valid/ready    reclaim request (conn)
 any → tx_sched         valid/ready    wake (``wake_t``)
 =====================  =============  ====================================
 
@@ -289,4 +291,24 @@ Rate result (``isz_rate_port``)
 Connection command (``isz_regs``)
    Set-up writes CTL (state ACTIVE, ordered flag, peer, generation plus
    one) and CC, and clears every other segment. Read returns the CTL
-   segment and the sender and receiver bases.
+   segment and the sender and receiver bases. Teardown of an ACTIVE or
+   ERROR connection writes CTL with state RECLAIMING and the generation plus
+   one, hands the connection to the walk of ``isz_txn`` and then finishes.
+
+Teardown and reclaim walk (``isz_txn``)
+   The walk takes teardown requests, reclaim requests from ``isz_loss`` and
+   reclaim timer fires in turn. ``isz_txn`` arms ``TK_RECLAIM`` when it
+   allocates the first ITT entry of a connection whose ITT and TTT lists are
+   empty, for the entry's start time plus ``reclaim_timeout_ns``. A fire on
+   an ACTIVE connection reads the heads of the ITT and TTT lists. If either
+   has been outstanding for ``reclaim_timeout_ns``, the reclaim starts, and
+   otherwise the timer is re-armed for the head that is due first. A reclaim
+   sets RECLAIMING, bumps the generation and writes ``EQ_RECLAIMED``. Each
+   acquire then takes up to 8 entries off the ITT list, the TTT list, the
+   send-order list and the retransmit list, in that order. An ITT entry not
+   yet reported is completed with ``ST_TORN_DOWN`` or ``ST_RECLAIMED`` and
+   freed, with a pull credit for a pull. A TTT entry is written ``TTT_FREE``
+   and then freed. A descriptor is freed. A walk with entries left re-queues
+   itself. Once the lists are empty, the walk cancels the four timers, clears
+   the lists and flags in SND, RCV and TXN, and sets IDLE after a teardown or
+   ERROR after a reclaim.

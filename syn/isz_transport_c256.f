@@ -1,0 +1,2 @@
+-F ../rtl/isz_transport.f
+isz_transport_c256.sv
