@@ -27,7 +27,8 @@ Review of the architecture
      - Each delivery carries the TTT index and an allocation tag that
        changes on every allocation. An answer whose tag differs is dropped
        and counted.
-     - planned: test_teardown_stale_answer
+     - dv/unit/txn ``teardown_walk`` (unit level, late answers dropped by
+       tag). Planned at the top level: test_teardown_stale_answer
    * - 2
      - A resync overtakes the ULP's answer to the delayed original. The ULP
        then answers RNR, so the entry is NACKED with no initiator left to
@@ -117,7 +118,8 @@ Review of the architecture
      - Level 0 has 512 slots. Cascades run in the background during the
        8.192 µs before their range, below level-0 fires, and the timer
        links and state are in separate RAMs for one step per cycle.
-     - planned: test_timer_wheel_clustered
+     - dv/unit/timer_wheel, default size with 1,466 timers in one level-1
+       slot (worst lateness 83 ns)
    * - 12
      - A context is at least 1,206 bits, and 32 cache lines in flops need
        about 90,000 cells, which does not fit the layout at 256 connections.

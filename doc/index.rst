@@ -1,5 +1,5 @@
 Isonzo-RDMA documentation
-=========================
+==========================
 
 .. list-table::
    :header-rows: 1
@@ -16,3 +16,7 @@ Isonzo-RDMA documentation
      - Congestion control arithmetic and its parameters
    * - `Design review <design_review.rst>`_
      - Faults found in review, their fixes and the tests that cover them
+   * - `Protocol models <models.rst>`_
+     - The rumur models of the protocol and the context-store pipeline
+   * - `Synthesis <../syn/README.rst>`_
+     - Synthesis and timing results

@@ -1032,12 +1032,12 @@ The block moves to the next waiting request when the blocker is delivered
 again or closed by a resync, and ends when no request waits. Held requests
 are then delivered.
 
-On an ordered connection the ULP must keep its own side of this rule. Once
-you answer RNR for a request, you must answer RNR for every delivery of that
-connection with a higher RSN until that request is delivered to you again.
-If a request you answered RNR is closed by a resync instead (its retries
-were all lost), it is never delivered again, and the connection makes no
-progress until it is reclaimed.
+On an ordered connection the ULP must keep its own side of this rule. When
+you answer RNR for a request, you must also answer RNR for every later
+request of that connection that you already hold. Requests delivered after
+that answer are answered normally. A request you answered RNR can be closed
+by a resync instead of coming back (its retries were all lost), and the
+connection then goes on with the next request.
 
 Order-wait NACK
 ~~~~~~~~~~~~~~~
