@@ -7,7 +7,10 @@ from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD = ROOT / "build"
+
+# Mutant runs point these at a patched copy of rtl/ and at their own build folder
+RTL = Path(os.environ.get("ISZ_RTL_DIR", ROOT / "rtl")).resolve()
+BUILD = Path(os.environ.get("ISZ_BUILD_DIR", ROOT / "build")).resolve()
 
 WARN_OFF = [
     "-Wno-fatal",
@@ -20,7 +23,7 @@ WARN_OFF = [
 
 def read_filelist(name):
     """Return the sources of an rtl/ file list, relative paths resolved from rtl/."""
-    path = ROOT / "rtl" / name
+    path = RTL / name
     sources = []
     for line in path.read_text().splitlines():
         line = line.split("//")[0].strip()
@@ -55,6 +58,8 @@ def run(toplevel, test_module, sources, build_name, parameters=None, testcase=No
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(Path(test_dir or ".").resolve())])}
     if extra_env:
         env.update(extra_env)
+    # Keep results beside the build when builds are redirected, as testbenches may run in parallel
+    results_xml = str(build_dir / "results.xml") if "ISZ_BUILD_DIR" in os.environ else None
     results = runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,
@@ -64,6 +69,7 @@ def run(toplevel, test_module, sources, build_name, parameters=None, testcase=No
         seed=seed,
         plusargs=["+verilator+rand+reset+2"],
         extra_env=env,
+        results_xml=results_xml,
     )
     _, failed = get_results(results)
     assert failed == 0, f"{failed} cocotb test(s) failed in {test_module}"
