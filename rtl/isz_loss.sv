@@ -103,9 +103,10 @@ module isz_loss #(
 
   typedef enum logic [2:0] {
     S_IDLE    = 3'd0,
-    S_WALK    = 3'd1,
-    S_FINISH  = 3'd2,
-    S_RELEASE = 3'd3
+    S_NOTE    = 3'd1,
+    S_WALK    = 3'd2,
+    S_FINISH  = 3'd3,
+    S_RELEASE = 3'd4
   } state_e;
 
   // Pool operations of one walk step
@@ -257,12 +258,10 @@ module isz_loss #(
   logic             cur_before_rack;
   logic             cur_expired;
   t1_t              cur_age;
-  logic             cur_note;
   logic             judge_received;
   logic             judge_before_rack;
   logic             judge_expired;
   t1_t              judge_age;
-  logic             judge_note;
   itt_t             itt_data;
   ttt_t             ttt_data;
   todo_t            todo;
@@ -282,37 +281,60 @@ module isz_loss #(
   isz_loss_judge u_judge (
       .desc        (desc_rsp_rdata),
       .peer        (work.peer),
-      .note        (evt.note),
       .now_t1      (now_t1),
       .rack_t1     (work.snd.rack_t1),
       .rack_limit  (rack_limit),
       .received    (judge_received),
       .before_rack (judge_before_rack),
       .rack_expired(judge_expired),
-      .age         (judge_age),
-      .note_match  (judge_note)
+      .age         (judge_age)
   );
 
   // Decide on the head descriptor
-  logic                            decide;
-  logic                            free_room;
-  logic [$clog2(FREE_DEPTH+1)-1:0] free_level;
-  logic                            rto_lost;
-  logic                            rack_lost;
-  logic                            lost;
-  logic                            popped;
-  logic [              RETX_W-1:0] count_next;
-  logic                            exceeded;
-  logic                            own_itt;
-  logic                            ops_done;
-  logic                            trailing;
-  t1_t                             hold_t1;
+  logic                             decide;
+  logic                             free_room;
+  logic  [$clog2(FREE_DEPTH+1)-1:0] free_level;
+  logic                             rto_lost;
+  logic                             rack_lost;
+  logic                             lost;
+  logic                             popped;
+  logic  [              RETX_W-1:0] count_next;
+  logic                             exceeded;
+  logic                             own_itt;
+  logic                             ops_done;
+  logic                             trailing;
+  t1_t                              hold_t1;
+
+  // Find the copy refused for order through its ITT entry
+  logic  [                     2:0] note_step;
+  pidx_t                            note_desc_idx;
+  desc_t                            note_entry;
+  logic                             note_itt_found;
+  logic                             note_desc_found;
+  logic                             note_leave;
+
+  assign note_itt_found = itt_rsp_rdata.st.conn == evt.conn &&
+      itt_rsp_rdata.st.rsn == evt.note.rsn && 32'(itt_rsp_rdata.dyn.desc_idx) < POOL_DEPTH &&
+      (evt.note.code == code_t'(PT_RESYNC) || itt_rsp_rdata.dyn.attempt == evt.note.attempt);
+  assign note_desc_found = desc_rsp_rdata.st.conn == evt.conn &&
+      desc_rsp_rdata.st.psn == evt.note.psn && desc_rsp_rdata.st.req_window == evt.note.req_window;
+
+  always_comb begin
+    note_leave = 1'b0;
+    case (note_step)
+      3'd0: note_leave = 32'(evt.note.itt_idx) >= POOL_DEPTH;
+      3'd1: note_leave = itt_rsp_valid && !note_itt_found;
+      3'd3: note_leave = desc_rsp_valid && !note_desc_found;
+      3'd4: note_leave = desc_req_ready;
+      default: ;
+    endcase
+  end
 
   assign ops_done = todo == '0 && !itt_wait && !ttt_wait;
   assign decide = state == S_WALK && cur_valid && ops_done && !walk_end && free_room;
   assign rack_lost = !cur_received && cur_before_rack && cur_expired;
   assign rto_lost = evt.fire && steps == '0 && !cur_received && !rack_lost && cur_age >= rto;
-  assign lost = (rack_lost || rto_lost) && !cur_note;
+  assign lost = rack_lost || rto_lost;
   assign popped = cur_received || lost;
   assign count_next = &cur.dyn.retx_count ? cur.dyn.retx_count : cur.dyn.retx_count + 1'b1;
   assign exceeded = count_next > params.retx_limit;
@@ -372,6 +394,14 @@ module isz_loss #(
       desc_req_mask[DESC_G_NEXT] = 1'b1;
       desc_req_wdata.next        = op_idx;
     end
+    if (state == S_NOTE) begin
+      desc_req_valid            = note_step == 3'd2 || note_step == 3'd4;
+      desc_req_write            = note_step == 3'd4;
+      desc_req_idx              = note_desc_idx;
+      desc_req_mask             = '0;
+      desc_req_mask[DESC_G_DYN] = note_step == 3'd4;
+      desc_req_wdata            = note_entry;
+    end
   end
 
   assign desc_cur_go  = todo.desc_cur && desc_req_ready;
@@ -402,6 +432,11 @@ module isz_loss #(
     itt_req_wdata.dyn.state  = ITT_COMPLETE;
     itt_req_wdata.dyn.status = ST_RETRY_EXHAUSTED;
     if (todo.itt_write) itt_req_mask[ITT_G_DYN] = 1'b1;
+    if (state == S_NOTE) begin
+      itt_req_valid = note_step == 3'd0 && 32'(evt.note.itt_idx) < POOL_DEPTH;
+      itt_req_write = 1'b0;
+      itt_req_idx   = evt.note.itt_idx;
+    end
   end
 
   assign itt_read_go  = itt_req_valid && !todo.itt_write && itt_req_ready;
@@ -440,6 +475,7 @@ module isz_loss #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state         <= S_IDLE;
+      note_step     <= '0;
       active        <= 1'b0;
       steps         <= '0;
       issued        <= '0;
@@ -467,22 +503,38 @@ module isz_loss #(
     end else begin
       if (load) begin
         // Take the next granted event, straight after a release
-        active        <= pend_ctx.ctl.state == CONN_ACTIVE;
-        steps         <= '0;
-        issued        <= '0;
-        progress      <= 1'b0;
-        moved         <= 1'b0;
-        stopped       <= 1'b0;
-        limit_hit     <= 1'b0;
-        failed        <= 1'b0;
-        more          <= 1'b0;
-        want_wake     <= 1'b0;
-        walk_first    <= 1'b1;
+        active <= pend_ctx.ctl.state == CONN_ACTIVE;
+        steps <= '0;
+        issued <= '0;
+        progress <= 1'b0;
+        moved <= 1'b0;
+        stopped <= 1'b0;
+        limit_hit <= 1'b0;
+        failed <= 1'b0;
+        more <= 1'b0;
+        want_wake <= 1'b0;
+        walk_first <= !pend_evt.note.valid;
+        note_step <= '0;
         fetch_pending <= pend_ctx.snd.send_order.valid;
-        walk_end      <= !pend_ctx.snd.send_order.valid;
-        state         <= pend_ctx.ctl.state == CONN_ACTIVE ? S_WALK : S_RELEASE;
+        walk_end <= !pend_ctx.snd.send_order.valid;
+        state         <= pend_ctx.ctl.state != CONN_ACTIVE ? S_RELEASE :
+            (pend_evt.note.valid ? S_NOTE : S_WALK);
       end else begin
         case (state)
+          S_NOTE: begin
+            case (note_step)
+              3'd0: if (itt_req_valid && itt_req_ready) note_step <= 3'd1;
+              3'd1: if (itt_rsp_valid && note_itt_found) note_step <= 3'd2;
+              3'd2: if (desc_req_ready) note_step <= 3'd3;
+              3'd3: if (desc_rsp_valid && note_desc_found) note_step <= 3'd4;
+              default: ;
+            endcase
+            if (note_leave) begin
+              walk_first <= 1'b1;
+              state      <= S_WALK;
+            end
+          end
+
           S_WALK: begin
             walk_first <= 1'b0;
 
@@ -549,7 +601,7 @@ module isz_loss #(
                 end
               end else begin
                 stopped       <= 1'b1;
-                todo.desc_cur <= cur_note;
+                todo.desc_cur <= 1'b0;
               end
 
               // End the walk at a stop, an error, the list end or the step limit
@@ -619,6 +671,16 @@ module isz_loss #(
     end
 
     case (state)
+      // Clear the count of the refused copy and hold it until rto_min_ns from now
+      S_NOTE: begin
+        if (note_step == 3'd1 && itt_rsp_valid) note_desc_idx <= itt_rsp_rdata.dyn.desc_idx;
+        if (note_step == 3'd3 && desc_rsp_valid) begin
+          note_entry                <= desc_rsp_rdata;
+          note_entry.dyn.retx_count <= '0;
+          note_entry.dyn.send_t1    <= hold_t1;
+        end
+      end
+
       S_WALK: begin
         if (walk_first) begin
           rack_limit <= now_t1 - t1_t'(rack_sum);
@@ -634,7 +696,6 @@ module isz_loss #(
           cur_before_rack <= judge_before_rack;
           cur_expired     <= judge_expired;
           cur_age         <= judge_age;
-          cur_note        <= judge_note;
         end
         if (itt_rsp_valid && itt_wait) itt_data <= itt_rsp_rdata;
         if (ttt_rsp_valid && ttt_wait) begin
@@ -675,17 +736,13 @@ module isz_loss #(
             if (exceeded && cur.dyn.resync) begin
               work.ctl.state <= CONN_ERROR;
             end else if (exceeded) begin
-              // Turn the packet into a resync for the same PSN. The retry bit marks a resync of
-              // pull data on the wire, and its TTT entry is freed now.
+              // Turn the packet into a resync for the same PSN. The retry bit tells the scheduler
+              // that it closes pull data, and the TTT entry of pull data is freed now.
               cur_new.st.ptype       <= PT_RESYNC;
               cur_new.dyn.resync     <= 1'b1;
               cur_new.dyn.retx_count <= '0;
               cur_new.dyn.retry      <= cur.st.ptype == PT_PULL_DATA;
             end
-          end else if (cur_note) begin
-            // Hold a copy the peer refused for order until rto_min_ns from now, and clear its count
-            cur_new.dyn.retx_count <= '0;
-            cur_new.dyn.send_t1    <= hold_t1;
           end
         end
 
@@ -703,7 +760,7 @@ module isz_loss #(
       S_FINISH: begin
         case (finish_step)
           2'd0: begin
-            arm_t1  <= cur_new.dyn.send_t1 + (cur_before_rack && !cur_note ? t1_t'(rack_sum) : rto);
+            arm_t1  <= cur.dyn.send_t1 + (cur_before_rack ? t1_t'(rack_sum) : rto);
             arm_gap <= t1_t'(params.lost_nack_timeout_ns);
           end
           2'd1: if (stopped) arm_gap <= arm_t1 - now_t1;
@@ -822,13 +879,15 @@ module isz_loss #(
       (!arm_push || arm_push_ready));
 
   a_desc_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_rsp_valid |-> read_out);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_rsp_valid |-> read_out || (state == S_NOTE && note_step == 3'd3));
 
   a_response_lands_free :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_keep |-> !cur_valid);
 
   a_itt_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) itt_rsp_valid |-> itt_wait);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itt_rsp_valid |-> itt_wait || (state == S_NOTE && note_step == 3'd1));
 
   a_ttt_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) ttt_rsp_valid |-> ttt_wait);

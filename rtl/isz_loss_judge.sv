@@ -1,20 +1,18 @@
 // Descriptor delivery and loss test
 
-// Only the window fields of the descriptor, peer state and note are read
+// Only the window fields of the descriptor and peer state are read
 // verilator lint_off UNUSEDSIGNAL
 module isz_loss_judge (
-    input  isz_pkg::desc_t         desc,
-    input  isz_pkg::ctx_peer_t     peer,
-    input  isz_loss_pkg::fu_note_t note,
+    input  isz_pkg::desc_t     desc,
+    input  isz_pkg::ctx_peer_t peer,
     // verilator lint_on UNUSEDSIGNAL
-    input  isz_pkg::t1_t           now_t1,
-    input  isz_pkg::t1_t           rack_t1,
-    input  isz_pkg::t1_t           rack_limit,
-    output logic                   received,
-    output logic                   before_rack,
-    output logic                   rack_expired,
-    output isz_pkg::t1_t           age,
-    output logic                   note_match
+    input  isz_pkg::t1_t       now_t1,
+    input  isz_pkg::t1_t       rack_t1,
+    input  isz_pkg::t1_t       rack_limit,
+    output logic               received,
+    output logic               before_rack,
+    output logic               rack_expired,
+    output isz_pkg::t1_t       age
 );
 
   import isz_pkg::*;
@@ -51,6 +49,5 @@ module isz_loss_judge (
   assign before_rack = desc.dyn.send_t1 != rack_t1 && t1_before_eq(desc.dyn.send_t1, rack_t1);
   assign rack_expired = t1_before_eq(desc.dyn.send_t1, rack_limit);
   assign age = now_t1 - desc.dyn.send_t1;
-  assign note_match   = note.valid && note.psn == desc.st.psn && note.req_window == desc.st.req_window;
 
 endmodule

@@ -4,12 +4,15 @@ package isz_loss_pkg;
 
   import isz_pkg::*;
 
-  // NACK carried with an ACK follow-up
+  // Order-wait NACK carried with a follow-up, naming the refused copy
   typedef struct packed {
-    logic       valid;
-    nack_kind_e kind;
-    logic       req_window;
-    psn_t       psn;
+    logic     valid;
+    logic     req_window;
+    psn_t     psn;
+    rsn_t     rsn;
+    pidx_t    itt_idx;
+    attempt_t attempt;
+    code_t    code;
   } fu_note_t;
 
   typedef struct packed {

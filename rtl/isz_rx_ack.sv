@@ -120,12 +120,15 @@ module isz_rx_ack (
           end
         end
 
-        // Let loss recovery reset the retransmit count
-        NK_ORDER_WAIT, NK_OUT_OF_WINDOW: begin
+        // Let loss recovery find the refused copy
+        NK_ORDER_WAIT: begin
           act.fu_note.valid      = 1'b1;
-          act.fu_note.kind       = nack.nack_kind;
           act.fu_note.req_window = nack.req_window;
           act.fu_note.psn        = nack.psn;
+          act.fu_note.rsn        = nack.rsn;
+          act.fu_note.itt_idx    = pidx_t'(nack.itt_idx);
+          act.fu_note.attempt    = nack.attempt;
+          act.fu_note.code       = nack.code;
         end
 
         default: ;

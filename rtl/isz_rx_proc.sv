@@ -236,10 +236,11 @@ module isz_rx_proc #(
   assign req_offset = a_hdr.psn - a_ctx.rwin.req_base;
 
   always_comb begin
-    a_cls             = '0;
-    a_cls.req_window  = evt.ptype == PT_PULL_REQ || (evt.ptype == PT_RESYNC && a_hdr.req_window);
-    // A resync of pull data carries the retry bit, which no other resync sets
-    a_cls.pull_resync = evt.ptype == PT_RESYNC && !a_hdr.req_window && a_hdr.retry;
+    a_cls = '0;
+    a_cls.req_window = evt.ptype == PT_PULL_REQ || (evt.ptype == PT_RESYNC && a_hdr.req_window);
+    // A resync names the type of the packet it closes in its code
+    a_cls.pull_resync = evt.ptype == PT_RESYNC && !a_hdr.req_window &&
+        a_hdr.code == code_t'(PT_PULL_DATA);
     if (a_cls.req_window) begin
       a_cls.below = req_offset[PSN_W-1];
       a_cls.over = !a_cls.below && req_offset[PSN_W-1:RWIN_W-1] != '0;

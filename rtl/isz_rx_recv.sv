@@ -211,7 +211,9 @@ module isz_rx_recv (
               act.itt_entry.valid                  = 1'b1;
               act.itt_entry.idx                    = pidx_t'(hdr.itt_idx);
               act.itt_entry.mask[ITT_G_DYN]        = 1'b1;
+              act.itt_entry.mask[ITT_G_STATIC]     = 1'b1;
               act.itt_entry.data                   = itt;
+              act.itt_entry.data.st.length         = len_t'(hdr.length);
               act.itt_entry.data.dyn.data_received = 1'b1;
               act.itt_entry.data.dyn.status        = hdr.code != '0 ? ST_CIE : ST_SUCCESS;
               act.itt_entry.data.dyn.code          = hdr.code;
@@ -423,7 +425,7 @@ module isz_rx_recv (
       act.ctx.rcv.order_wait_rsn = hdr.rsn;
       act.ctx.rcv.order_wait_itt = pidx_t'(hdr.itt_idx);
       act.ctx.rcv.order_wait_attempt = hdr.attempt;
-      act.ctx.rcv.order_wait_code = hdr.code;
+      act.ctx.rcv.order_wait_code = code_t'(evt.ptype);
       act.cnt[CNT_RX_DROP_ORDER] = 1'b1;
     end
     if (duplicate) begin

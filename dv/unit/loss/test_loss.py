@@ -1,0 +1,463 @@
+"""Loss recovery unit tests."""
+
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent / "rx_proc"))
+sys.path.insert(0, str(HERE.parents[1]))
+
+from common import runner  # noqa: E402
+from harness import CYCLE_NS, SEGMENTS, Pool, merge  # noqa: E402
+from svtypes import Package  # noqa: E402
+
+P = Package("isz_pkg.sv", "isz_loss_pkg.sv")
+T = P.types
+E = P.enums
+START_NS = 1_000_000
+
+
+class LossHarness:
+    def __init__(self, dut, seed=1, conns=4, backpressure=0.0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.backpressure = backpressure
+        self.cycle = 0
+        self.ctx = {c: 0 for c in range(conns)}
+        self.locked = set()
+        self.acquires = deque()
+        self.desc = Pool(T["desc_t"], conns * 4, self.rng)
+        self.itt = Pool(T["itt_t"], conns * 4, self.rng)
+        self.ttt = Pool(T["ttt_t"], conns * 4, self.rng)
+        self.desc_freed = []
+        self.ttt_freed = []
+        self.inputs = {"fu": deque(), "fire": deque()}
+        self.cw_calls = []
+        self.cw_pending = None
+        self.cw_more = 0
+        self.cw_next_rsn = None
+        self.out = {"wake": [], "arm": []}
+        self.errq = []
+        self.counts = [0] * 16
+        self.fu_cycles = []
+        self.rel_cycles = []
+        self.params = dict(
+            ack_count=4, ack_timeout_ns=1000, reorder_window_ns=500, rto_min_ns=2000,
+            probe_min_ns=1000, retx_limit=3, lost_nack_timeout_ns=10000,
+            reclaim_timeout_ns=100000, desc_req_reserve=2, itt_push_reserve=2,
+            ttt_order_reserve=2)
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CYCLE_NS, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.init_done.value = 0
+        dut.params.value = T["params_t"].pack(self.params)
+        for name in ["fu_valid", "fire_valid", "arm_ready", "acq_ready", "gnt_valid",
+                     "desc_req_ready", "desc_rsp_valid", "desc_free_ready", "itt_req_ready",
+                     "itt_rsp_valid", "ttt_req_ready", "ttt_rsp_valid", "ttt_free_ready",
+                     "cw_req_ready", "cw_rsp_valid", "cw_rsp_more", "wake_ready", "now",
+                     "fu_conn", "fu_note", "fire_conn", "gnt_conn", "gnt_ctx", "desc_rsp_rdata",
+                     "itt_rsp_rdata", "ttt_rsp_rdata", "cw_rsp_txn"]:
+            getattr(dut, name).value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        dut.init_done.value = 1
+        cocotb.start_soon(self.loop())
+
+    def now(self):
+        return int(self.cycle * CYCLE_NS) + START_NS
+
+    def set_ctx(self, conn, **segments):
+        ctx = T["ctx_t"].unpack(self.ctx[conn])
+        for name, fields in segments.items():
+            ctx[name].update(fields)
+        self.ctx[conn] = T["ctx_t"].pack(ctx)
+
+    def get_ctx(self, conn):
+        return T["ctx_t"].unpack(self.ctx[conn])
+
+    def send_list(self, conn, descs, first=0):
+        """Place descriptors on the send-order list of conn, in order."""
+        idxs = list(range(first, first + len(descs)))
+        for n, (idx, fields) in enumerate(zip(idxs, descs)):
+            fields = dict(fields)
+            st = dict(conn=conn, ptype=E["PT_PUSH"])
+            st.update(fields.pop("st", {}))
+            dyn = fields.pop("dyn", {})
+            nxt = idxs[n + 1] if n + 1 < len(idxs) else 0
+            self.desc.put(idx, st=st, dyn=dyn, next=nxt)
+        self.set_ctx(conn, snd=dict(send_order=dict(head=idxs[0], tail=idxs[-1], valid=1)))
+        return idxs
+
+    async def settle(self, cycles=60):
+        quiet = 0
+        for _ in range(20000):
+            if quiet >= cycles:
+                return
+            await RisingEdge(self.dut.clk)
+            busy = self.inputs["fu"] or self.inputs["fire"] or self.acquires or self.locked
+            quiet = 0 if busy else quiet + 1
+        raise AssertionError("the design did not go idle")
+
+    async def loop(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+            self.drive()
+            await Timer(1, unit="ps")
+            self.sample()
+
+    def chance(self):
+        return self.rng.random() >= self.backpressure
+
+    def drive(self):
+        dut = self.dut
+        dut.now.value = self.now()
+        fu = self.inputs["fu"]
+        dut.fu_valid.value = int(bool(fu))
+        dut.fu_conn.value = fu[0][0] if fu else 0
+        dut.fu_note.value = T["fu_note_t"].pack(fu[0][1]) if fu else 0
+        fire = self.inputs["fire"]
+        dut.fire_valid.value = int(bool(fire))
+        dut.fire_conn.value = fire[0] if fire else 0
+        dut.acq_ready.value = int(self.chance())
+
+        gnt = None
+        if self.acquires:
+            conn, when = self.acquires[0]
+            if conn not in self.locked and self.cycle >= when + 2:
+                self.acquires.popleft()
+                self.locked.add(conn)
+                gnt = conn
+        dut.gnt_valid.value = int(gnt is not None)
+        dut.gnt_conn.value = gnt or 0
+        dut.gnt_ctx.value = self.ctx[gnt] if gnt is not None else 0
+
+        for pool, prefix in ((self.desc, "desc"), (self.itt, "itt"), (self.ttt, "ttt")):
+            getattr(dut, prefix + "_req_ready").value = int(self.chance())
+            rsp = pool.responses.pop(self.cycle, None)
+            getattr(dut, prefix + "_rsp_valid").value = int(rsp is not None)
+            getattr(dut, prefix + "_rsp_rdata").value = rsp or 0
+        dut.desc_free_ready.value = int(self.chance())
+        dut.ttt_free_ready.value = int(self.chance())
+
+        dut.cw_req_ready.value = int(self.cw_pending is None and self.chance())
+        rsp = self.cw_pending if self.cw_pending and self.cw_pending[0] <= self.cycle else None
+        dut.cw_rsp_valid.value = int(rsp is not None)
+        dut.cw_rsp_txn.value = rsp[1] if rsp else 0
+        dut.cw_rsp_more.value = rsp[2] if rsp else 0
+        if rsp:
+            self.cw_pending = None
+        dut.wake_ready.value = int(self.chance())
+        dut.arm_ready.value = int(self.chance())
+
+    def sample(self):
+        dut = self.dut
+        if int(dut.fu_valid.value) and int(dut.fu_ready.value):
+            self.inputs["fu"].popleft()
+            self.fu_cycles.append(self.cycle)
+        if int(dut.fire_valid.value) and int(dut.fire_ready.value):
+            self.inputs["fire"].popleft()
+        if int(dut.acq_valid.value) and int(dut.acq_ready.value):
+            self.acquires.append((int(dut.acq_conn.value), self.cycle))
+        if int(dut.rel_valid.value):
+            conn = int(dut.rel_conn.value)
+            assert conn in self.locked
+            ranges = [T["ctx_t"].field_range(name) for name in SEGMENTS]
+            self.ctx[conn] = merge(self.ctx[conn], int(dut.rel_ctx.value), ranges,
+                                   int(dut.rel_mask.value))
+            self.locked.discard(conn)
+            self.rel_cycles.append(self.cycle)
+
+        for pool, prefix in ((self.desc, "desc"), (self.itt, "itt"), (self.ttt, "ttt")):
+            if int(getattr(dut, prefix + "_req_valid").value) and \
+                    int(getattr(dut, prefix + "_req_ready").value):
+                idx = int(getattr(dut, prefix + "_req_idx").value)
+                assert idx < pool.depth
+                if int(getattr(dut, prefix + "_req_write").value):
+                    mask = int(getattr(dut, prefix + "_req_mask").value)
+                    data = int(getattr(dut, prefix + "_req_wdata").value)
+                    pool.entries[idx] = merge(pool.entries[idx], data, pool.ranges, mask)
+                    pool.writes.append((idx, mask))
+                else:
+                    pool.responses[self.cycle + 2] = pool.entries[idx]
+        if int(dut.desc_free_valid.value) and int(dut.desc_free_ready.value):
+            self.desc_freed.append(int(dut.desc_free_idx.value))
+        if int(dut.ttt_free_valid.value) and int(dut.ttt_free_ready.value):
+            idx = int(dut.ttt_free_idx.value)
+            assert self.ttt.get(idx)["dyn"]["state"] == E["TTT_FREE"], "freed before written FREE"
+            self.ttt_freed.append(idx)
+
+        if int(dut.cw_req_valid.value) and int(dut.cw_req_ready.value):
+            ctx = T["ctx_t"].unpack(int(dut.cw_req_ctx.value))
+            self.cw_calls.append((int(dut.cw_req_conn.value), ctx))
+            txn = dict(ctx["txn"])
+            if self.cw_next_rsn is not None:
+                txn["next_rsn"] = self.cw_next_rsn
+            self.cw_pending = (self.cycle + 3, T["ctx_txn_t"].pack(txn), self.cw_more)
+
+        if int(dut.wake_valid.value) and int(dut.wake_ready.value):
+            self.out["wake"].append(T["wake_t"].unpack(int(dut.wake.value)))
+        if int(dut.arm_valid.value) and int(dut.arm_ready.value):
+            arm = T["arm_t"].unpack(int(dut.arm.value))
+            arm["conn"], arm["kind"] = arm["id"] >> 2, arm["id"] & 3
+            self.out["arm"].append(arm)
+        cnt = int(dut.cnt.value)
+        for bit in range(16):
+            self.counts[bit] += cnt >> bit & 1
+        if int(dut.errq_valid.value):
+            self.errq.append(T["errq_entry_t"].unpack(int(dut.errq.value)))
+
+    def follow_up(self, conn, **note):
+        self.inputs["fu"].append((conn, note))
+
+    def fire(self, conn):
+        self.inputs["fire"].append(conn)
+
+
+def active(tb, conn, **snd):
+    tb.set_ctx(conn, ctl=dict(state=E["CONN_ACTIVE"], peer_conn=conn + 100, gen=1))
+    if snd:
+        tb.set_ctx(conn, snd=snd)
+
+
+def list_order(tb, lst):
+    if not lst["valid"]:
+        return []
+    idx, order = lst["head"], []
+    while True:
+        order.append(idx)
+        if idx == lst["tail"]:
+            return order
+        idx = tb.desc.get(idx)["next"]
+
+
+@cocotb.test()
+async def loss_free_and_arm(dut):
+    """A follow-up frees the received descriptors and arms the timer for the next one."""
+    tb = LossHarness(dut, seed=1)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 1, srtt=1500)
+    idxs = tb.send_list(1, [dict(st=dict(psn=p), dyn=dict(send_t1=t1 + p)) for p in range(5)])
+    tb.set_ctx(1, peer=dict(rcv_base=3, ack_base=3))
+    tb.cw_next_rsn = 77
+    tb.follow_up(1)
+    await tb.settle()
+    assert tb.desc_freed == idxs[:3]
+    ctx = tb.get_ctx(1)
+    assert list_order(tb, ctx["snd"]["send_order"]) == idxs[3:]
+    assert ctx["snd"]["retx_timer_armed"] == 1
+    assert ctx["txn"]["next_rsn"] == 77
+    assert len(tb.cw_calls) == 1 and tb.cw_calls[0][1]["snd"]["send_order"]["head"] == idxs[3]
+    arm = tb.out["arm"][-1]
+    assert arm["conn"] == 1 and arm["kind"] == E["TK_RETX"] and arm["cancel"] == 0
+    rto = max(2000, 2 * 1500)
+    expected = tb.now() + ((t1 + 3 + rto - tb.now()) & 0xFFFFFFFF)
+    assert abs(arm["deadline"] - expected) < 50
+
+
+@cocotb.test()
+async def loss_rack(dut):
+    """A descriptor sent before a delivered later one moves to the retransmit list after the
+    reorder window, and an empty list with nothing trailing cancels the timer."""
+    tb = LossHarness(dut, seed=2)
+    await tb.start()
+    now = tb.now()
+    t1 = (now - 5000) & 0xFFFFFFFF
+    active(tb, 1, rack_t1=t1 + 10, rack_rtt=1000, retx_timer_armed=1)
+    idxs = tb.send_list(1, [dict(st=dict(psn=3), dyn=dict(send_t1=t1, retx_count=1)),
+                            dict(st=dict(psn=4), dyn=dict(send_t1=t1 + 10))])
+    tb.set_ctx(1, peer=dict(rcv_base=3, ack_base=3, rcv_bitmap=0b10))
+    tb.follow_up(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    assert ctx["snd"]["retx"] == dict(head=idxs[0], tail=idxs[0], valid=1)
+    assert ctx["snd"]["send_order"]["valid"] == 0
+    assert tb.desc_freed == [idxs[1]]
+    desc = tb.desc.get(idxs[0])
+    assert desc["dyn"]["retx_count"] == 2 and desc["dyn"]["on_retx"] == 1
+    assert tb.out["wake"] == [dict(conn=1, ack=0)]
+    assert tb.out["arm"][-1]["cancel"] == 1
+    assert ctx["snd"]["retx_timer_armed"] == 0
+
+
+@cocotb.test()
+async def loss_retry_limit(dut):
+    """Past the limit a push completes retry-exhausted and becomes a resync, pull data frees its
+    TTT entry, and a resync past the limit puts the connection in ERROR."""
+    tb = LossHarness(dut, seed=3, backpressure=0.3)
+    await tb.start()
+    now = tb.now()
+    t1 = (now - 9000) & 0xFFFFFFFF
+    active(tb, 1, rack_t1=t1 + 100, rack_rtt=100)
+    tb.itt.put(2, st=dict(conn=1, rsn=12), dyn=dict(state=E["ITT_SENT"]))
+    for idx, prev, nxt in ((5, 0, 6), (6, 5, 7), (7, 6, 0)):
+        tb.ttt.put(idx, st=dict(conn=1), dyn=dict(state=E["TTT_PULL_SENT"]),
+                   list_prev=prev, list_next=nxt)
+    tb.set_ctx(1, txn=dict(ttt_list=dict(head=5, tail=7, valid=1), ttt_count=3))
+    idxs = tb.send_list(1, [
+        dict(st=dict(psn=1, rsn=12, itt_idx=2), dyn=dict(send_t1=t1, retx_count=3)),
+        dict(st=dict(psn=2, ptype=E["PT_PULL_DATA"], ttt_idx=6), dyn=dict(send_t1=t1 + 1,
+                                                                           retx_count=3)),
+        dict(st=dict(psn=3), dyn=dict(send_t1=t1 + 100)),
+    ])
+    tb.set_ctx(1, peer=dict(rcv_base=1, ack_base=1, rcv_bitmap=0b100))
+    tb.follow_up(1)
+    await tb.settle()
+    itt = tb.itt.get(2)
+    assert itt["dyn"]["state"] == E["ITT_COMPLETE"]
+    assert itt["dyn"]["status"] == E["ST_RETRY_EXHAUSTED"]
+    push = tb.desc.get(idxs[0])
+    assert push["st"]["ptype"] == E["PT_RESYNC"] and push["dyn"]["resync"] == 1
+    assert push["dyn"]["retx_count"] == 0 and push["dyn"]["retry"] == 0
+    pull = tb.desc.get(idxs[1])
+    assert pull["dyn"]["resync"] == 1 and pull["dyn"]["retry"] == 1
+    assert tb.ttt_freed == [6]
+    assert tb.ttt.get(5)["list_next"] == 7 and tb.ttt.get(7)["list_prev"] == 5
+    ctx = tb.get_ctx(1)
+    assert ctx["txn"]["ttt_count"] == 2
+    assert list_order(tb, ctx["snd"]["retx"]) == idxs[:2]
+    assert [e["code"] for e in tb.errq] == [E["EQ_RETRY_LIMIT"]] * 2
+
+    cocotb.log.info("a resync past the limit")
+    active(tb, 2, rack_t1=t1 + 100, rack_rtt=100)
+    tb.send_list(2, [dict(st=dict(conn=2, psn=9), dyn=dict(send_t1=t1, resync=1, retx_count=3)),
+                     dict(st=dict(conn=2, psn=10), dyn=dict(send_t1=t1 + 100))], first=8)
+    tb.set_ctx(2, peer=dict(rcv_base=9, ack_base=9, rcv_bitmap=0b10))
+    tb.follow_up(2)
+    await tb.settle()
+    assert tb.get_ctx(2)["ctl"]["state"] == E["CONN_ERROR"]
+    assert tb.errq[-1]["code"] == E["EQ_RESYNC_FAILED"]
+
+
+@cocotb.test()
+async def loss_rto_and_probe(dut):
+    """A fire with no progress moves the head and backs off, and a trailing acknowledged base
+    brings the lost-NACK query."""
+    tb = LossHarness(dut, seed=4)
+    await tb.start()
+    now = tb.now()
+    t1 = (now - 4000) & 0xFFFFFFFF
+    active(tb, 1, srtt=1000)
+    idxs = tb.send_list(1, [dict(st=dict(psn=0), dyn=dict(send_t1=t1)),
+                            dict(st=dict(psn=1), dyn=dict(send_t1=t1 + 5))])
+    tb.fire(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    assert ctx["snd"]["retx"]["head"] == idxs[0] and ctx["snd"]["rto_backoff"] == 1
+    assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[1]]
+    assert tb.out["arm"][-1]["cancel"] == 0
+
+    cocotb.log.info("lost-NACK probe")
+    active(tb, 2)
+    tb.set_ctx(2, peer=dict(rcv_base=10, ack_base=8))
+    tb.follow_up(2)
+    await tb.settle()
+    arm = tb.out["arm"][-1]
+    assert arm["conn"] == 2 and abs(arm["deadline"] - tb.now() - 10000) < 300
+    assert tb.get_ctx(2)["snd"]["query_pending"] == 0
+    tb.fire(2)
+    await tb.settle()
+    assert tb.get_ctx(2)["snd"]["query_pending"] == 1
+    assert tb.out["wake"][-1] == dict(conn=2, ack=0)
+
+    cocotb.log.info("stale fire")
+    active(tb, 3)
+    tb.fire(3)
+    await tb.settle()
+    assert tb.counts[E["CNT_STALE_TIMER"]] == 1
+
+
+@cocotb.test()
+async def loss_walk_limit_and_retries(dut):
+    """A walk stops after eight steps and re-queues itself, and retries need the acknowledged
+    bit or the retry report."""
+    tb = LossHarness(dut, seed=5, backpressure=0.2)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 1, srtt=1000)
+    idxs = tb.send_list(1, [dict(st=dict(psn=p), dyn=dict(send_t1=t1)) for p in range(11)])
+    tb.set_ctx(1, peer=dict(rcv_base=10, ack_base=10))
+    tb.follow_up(1)
+    await tb.settle()
+    assert tb.desc_freed == idxs[:10]
+    assert len(tb.cw_calls) == 2
+
+    cocotb.log.info("retries")
+    active(tb, 2, srtt=1000)
+    idxs = tb.send_list(2, [
+        dict(st=dict(conn=2, psn=4), dyn=dict(send_t1=t1, retry=1, attempt=1)),
+        dict(st=dict(conn=2, psn=5), dyn=dict(send_t1=t1, retry=1, attempt=2)),
+    ], first=12)
+    tb.set_ctx(2, peer=dict(rcv_base=6, ack_base=4, retry_valid=1, retry_psn=5, retry_attempt=1))
+    tb.follow_up(2)
+    await tb.settle()
+    assert tb.get_ctx(2)["snd"]["send_order"]["head"] == idxs[0]
+    assert idxs[0] not in tb.desc_freed
+    tb.set_ctx(2, peer=dict(ack_base=5, retry_attempt=2))
+    tb.follow_up(2)
+    await tb.settle()
+    assert tb.desc_freed[-2:] == idxs
+
+    cocotb.log.info("order-wait note resets the count")
+    now = tb.now()
+    t1 = (now - 5000) & 0xFFFFFFFF
+    active(tb, 3, rack_t1=t1 + 10, rack_rtt=100)
+    idxs = tb.send_list(3, [dict(st=dict(conn=3, psn=7, rsn=7, itt_idx=9),
+                                 dyn=dict(send_t1=t1, retx_count=3)),
+                            dict(st=dict(conn=3, psn=8), dyn=dict(send_t1=t1 + 10))], first=14)
+    tb.itt.put(9, st=dict(conn=3, rsn=7), dyn=dict(state=E["ITT_SENT"], desc_idx=idxs[0]))
+    tb.set_ctx(3, peer=dict(rcv_base=7, ack_base=7, rcv_bitmap=0b10))
+    tb.follow_up(3, valid=1, req_window=0, psn=7, rsn=7, itt_idx=9, attempt=0,
+                 code=E["PT_PUSH"])
+    await tb.settle()
+    desc = tb.desc.get(idxs[0])
+    assert desc["dyn"]["retx_count"] == 0 and desc["dyn"]["resync"] == 0
+    hold = (desc["dyn"]["send_t1"] - tb.now()) % (1 << 32)
+    assert 1500 <= hold <= 2000, hold
+    ctx = tb.get_ctx(3)
+    assert ctx["snd"]["retx"]["valid"] == 0 and ctx["snd"]["send_order"]["head"] == idxs[0]
+
+
+@cocotb.test()
+async def loss_walk_timing(dut):
+    """Measure one follow-up that frees four descriptors and stops at the fifth, and a stream of
+    follow-ups on four connections."""
+    tb = LossHarness(dut, seed=6)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+    for conn in range(4):
+        active(tb, conn, srtt=1000)
+        tb.send_list(conn, [dict(st=dict(conn=conn, psn=p), dyn=dict(send_t1=t1)) for p in range(4)],
+                     first=conn * 4)
+        tb.set_ctx(conn, peer=dict(rcv_base=3, ack_base=3))
+    tb.follow_up(0)
+    await tb.settle()
+    latency = tb.rel_cycles[0] - tb.fu_cycles[0]
+    cocotb.log.info("follow-up freeing three and stopping at the fourth: %d cycles", latency)
+    assert len(tb.desc_freed) == 3
+    assert latency <= 30
+
+    for conn in range(1, 4):
+        tb.follow_up(conn)
+    start = tb.cycle
+    await tb.settle(1)
+    spent = tb.rel_cycles[-1] - start
+    cocotb.log.info("three follow-ups on three connections: %d cycles", spent)
+    assert len(tb.desc_freed) == 12
+    assert spent <= 3 * 30
+
+
+def test_loss():
+    sources = runner.read_filelist("isz_loss.f") + [str(HERE / "tb_loss.sv")]
+    runner.run("tb_loss", "test_loss", sources, "rx_loss/loss", test_dir=HERE)

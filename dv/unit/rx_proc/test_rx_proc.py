@@ -1,0 +1,446 @@
+"""Receive processor unit tests."""
+
+import sys
+from pathlib import Path
+
+import cocotb
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parents[1]))
+
+from common import runner  # noqa: E402
+from harness import E, T, Harness  # noqa: E402
+
+WITH_ULP = E["TTT_WITH_ULP"]
+
+
+def bits(value, count=128):
+    return [i for i in range(count) if value >> i & 1]
+
+
+class WindowModel:
+    """Receiver window of one connection, from the protocol rules."""
+
+    def __init__(self, ordered=False):
+        self.rcv_base = 0
+        self.received = set()
+        self.acked = set()
+        self.ack_base = 0
+        self.ordered = ordered
+        self.next_rsn = 0
+
+    def push(self, psn):
+        """Return the outcome of a push on an unordered connection."""
+        if psn < self.ack_base:
+            return "duplicate"
+        if psn >= self.ack_base + 128:
+            return "oow"
+        if psn < self.rcv_base or psn in self.received:
+            return "duplicate"
+        self.received.add(psn)
+        while self.rcv_base in self.received:
+            self.received.discard(self.rcv_base)
+            self.rcv_base += 1
+        return "deliver"
+
+    def rcv_bitmap(self):
+        return sum(1 << (psn - self.rcv_base) for psn in self.received)
+
+
+@cocotb.test()
+async def rx_unordered_push(dut):
+    """In-order, out-of-order, duplicate and out-of-window pushes on an unordered connection."""
+    tb = Harness(dut, seed=3)
+    tb.activate(1)
+    await tb.start()
+
+    cocotb.log.info("ten pushes in order")
+    for psn in range(10):
+        tb.push(1, psn=psn, rsn=psn, itt_idx=psn, t1=500 + psn, length=64, handle=0x1000 + psn)
+    await tb.settle()
+    assert [d["psn"] for d in tb.dlv] == list(range(10))
+    assert [d["handle"] for d in tb.dlv] == [0x1000 + p for p in range(10)]
+    assert len({d["ttt_idx"] for d in tb.dlv}) == 10
+    for d in tb.dlv:
+        entry = tb.ttt.get(d["ttt_idx"])
+        assert entry["dyn"]["state"] == WITH_ULP
+        assert entry["st"]["psn"] == d["psn"] and entry["st"]["conn"] == 1
+        assert entry["st"]["atag"] == d["atag"]
+    ctx = tb.get_ctx(1)
+    assert ctx["rwin"]["rcv_base"] == 10 and ctx["rwin"]["rcv_bitmap"] == 0
+    assert ctx["rcv"]["ack_owed"] == 1
+    assert ctx["rcv"]["echo_t1"] == 509
+    assert ctx["txn"]["ttt_count"] == 10
+    assert ctx["txn"]["ttt_list"]["valid"] == 1
+    assert [a["id"] & 3 for a in tb.out["arm"]] == [E["TK_ACK"]]
+
+    # Walk the TTT list
+    idx = ctx["txn"]["ttt_list"]["head"]
+    order = []
+    for _ in range(10):
+        order.append(tb.ttt.get(idx)["st"]["psn"])
+        if idx == ctx["txn"]["ttt_list"]["tail"]:
+            break
+        idx = tb.ttt.get(idx)["list_next"]
+    assert order == list(range(10))
+
+    cocotb.log.info("duplicate, gap and out-of-window pushes")
+    tb.push(1, psn=3, rsn=3)
+    tb.push(1, psn=12, rsn=12)
+    tb.push(1, psn=200, rsn=200)
+    await tb.settle()
+    assert [d["psn"] for d in tb.dlv[10:]] == [12]
+    ctx = tb.get_ctx(1)
+    assert ctx["rwin"]["rcv_base"] == 10 and ctx["rwin"]["rcv_bitmap"] == 1 << 2
+    assert ctx["rcv"]["oow_owed"] == 1 and ctx["rcv"]["oow_psn"] == 200
+    assert tb.count("CNT_RX_DUPLICATE") == 1
+    assert tb.count("CNT_RX_OUT_OF_WINDOW") == 1
+    assert tb.count("CNT_RX_PACKETS") == 13
+
+
+@cocotb.test()
+async def rx_ordered_hold(dut):
+    """Ordered delivery holds above the gap, drops below the held tail and asks for held walks."""
+    tb = Harness(dut, seed=4)
+    tb.activate(2, ordered=1)
+    await tb.start()
+
+    for psn, rsn in ((0, 0), (2, 2), (3, 3)):
+        tb.push(2, psn=psn, rsn=rsn)
+    await tb.settle()
+    assert [d["rsn"] for d in tb.dlv] == [0]
+    ctx = tb.get_ctx(2)
+    held = ctx["rcv"]["held"]
+    assert held["valid"] == 1 and ctx["rcv"]["held_tail_rsn"] == 3
+    assert tb.ttt.get(held["head"])["dyn"]["state"] == E["TTT_HELD"]
+    assert tb.ttt.get(held["head"])["work_next"] == held["tail"]
+    assert ctx["rcv"]["next_dlv_rsn"] == 1
+
+    cocotb.log.info("the missing RSN arrives")
+    tb.push(2, psn=1, rsn=1)
+    await tb.settle()
+    assert [d["rsn"] for d in tb.dlv] == [0, 1]
+    assert tb.out["held"] == [2]
+    assert tb.get_ctx(2)["rcv"]["next_dlv_rsn"] == 2
+
+    cocotb.log.info("an arrival below the held tail is dropped")
+    tb.push(2, psn=5, rsn=5)
+    tb.push(2, psn=4, rsn=4)
+    await tb.settle()
+    ctx = tb.get_ctx(2)
+    assert ctx["rcv"]["held_tail_rsn"] == 5
+    assert ctx["rcv"]["order_wait_owed"] == 1 and ctx["rcv"]["order_wait_psn"] == 4
+    assert ctx["rcv"]["order_wait_rsn"] == 4 and ctx["rcv"]["order_wait_code"] == E["PT_PUSH"]
+    assert not ctx["rwin"]["rcv_bitmap"] >> 2 & 1
+    assert tb.count("CNT_RX_DROP_ORDER") == 1
+
+    cocotb.log.info("resyncs above the held tail, of a held PSN and below the tail")
+    tb.push(2, ptype="PT_RESYNC", psn=6, rsn=6)
+    tb.push(2, ptype="PT_RESYNC", psn=3, rsn=3)
+    tb.push(2, ptype="PT_RESYNC", psn=4, rsn=4)
+    await tb.settle()
+    ctx = tb.get_ctx(2)
+    marker = ctx["rcv"]["held"]["tail"]
+    assert ctx["rcv"]["held_tail_rsn"] == 6
+    assert tb.ttt.get(marker)["dyn"]["state"] == E["TTT_CLOSED"]
+    assert tb.ttt.get(marker)["st"]["psn"] == 6
+    held3 = [d for d in range(16) if tb.ttt.get(d)["st"]["psn"] == 3 and
+             tb.ttt.get(d)["st"]["conn"] == 2]
+    assert tb.ttt.get(held3[0])["dyn"]["state"] == E["TTT_CLOSED"]
+    base = ctx["rwin"]["rcv_base"]
+    assert base == 4 and ctx["rwin"]["rcv_bitmap"] == 0b110
+    assert ctx["rwin"]["ack_bitmap"] >> (6 - ctx["rwin"]["ack_base"]) & 1
+    assert tb.count("CNT_RX_DROP_ORDER") == 2
+    assert tb.count("CNT_RESYNC_RECEIVED") == 3
+    assert [e["psn"] for e in tb.errq] == [6, 3]
+
+
+@cocotb.test()
+async def rx_ack(dut):
+    """An EACK updates the peer state, RACK and RTT, and sends one rate event."""
+    tb = Harness(dut, seed=5)
+    tb.activate(1)
+    tb.set_ctx(1, snd=dict(tx_blocked=1))
+    await tb.start()
+
+    rx_time = tb.now() + 4000
+    echo = (rx_time - 1500) & 0xFFFFFFFF
+    ext = dict(rcv_bitmap=0b1010, ack_bitmap=0b10)
+    tb.ack(1, ext=ext, rx_time=rx_time, rcv_base=5, ack_base=3, req_base=2, req_bitmap=0b100,
+           echo_t1=echo, residence=300, retry_valid=1, retry_psn=7, retry_attempt=1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    peer = ctx["peer"]
+    assert (peer["rcv_base"], peer["ack_base"], peer["req_base"]) == (5, 3, 2)
+    assert peer["rcv_bitmap"] == 0b1010 and peer["ack_bitmap"] == 0b10
+    assert peer["req_bitmap"] == 0b100
+    assert (peer["retry_valid"], peer["retry_psn"], peer["retry_attempt"]) == (1, 7, 1)
+    assert ctx["snd"]["rack_t1"] == echo and ctx["snd"]["rack_rtt"] == 1200
+    assert ctx["snd"]["srtt"] == 1200 and ctx["snd"]["tx_blocked"] == 0
+    assert ctx["cc"]["pending"] == 1
+    assert len(tb.out["rue"]) == 1
+    assert [w["ack"] for w in tb.out["wake"]] == [0]
+    assert [f[0] for f in tb.out["fu"]] == [1]
+
+    cocotb.log.info("a second ACK while the rate event is pending")
+    tb.ack(1, rx_time=rx_time + 100, rcv_base=7, ack_base=3, req_base=2,
+           echo_t1=echo + 50, residence=100)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    assert ctx["peer"]["rcv_base"] == 7 and ctx["peer"]["rcv_bitmap"] == 0
+    assert ctx["peer"]["ack_bitmap"] == 0b10
+    assert ctx["cc"]["retrigger"] == 1 and ctx["cc"]["sample_acked"] == 2
+    assert ctx["snd"]["srtt"] == 1200 + (1450 - 1200) // 8
+    assert len(tb.out["rue"]) == 1
+    assert len(tb.out["fu"]) == 2
+
+    cocotb.log.info("an older ACK changes no base")
+    tb.ack(1, rcv_base=4, ack_base=2, req_base=1, echo_t1=echo - 10)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    assert (ctx["peer"]["rcv_base"], ctx["peer"]["ack_base"], ctx["peer"]["req_base"]) == (7, 3, 2)
+    assert ctx["snd"]["rack_t1"] == echo + 50
+
+
+@cocotb.test()
+async def rx_nack(dut):
+    """RNR and CIE NACKs queue their ITT entries, stale NACKs are ignored, others go to loss."""
+    tb = Harness(dut, seed=6)
+    tb.activate(1)
+    await tb.start()
+    for idx, rsn in ((3, 7), (4, 8)):
+        tb.itt.put(idx, st=dict(conn=1, rsn=rsn, op=0, tag=0x40 + idx),
+                   dyn=dict(state=E["ITT_SENT"], psn=20 + idx, attempt=0))
+
+    tb.push(1, ptype="PT_NACK", nack_kind=E["NK_RNR"], itt_idx=3, rsn=7, psn=23, attempt=0,
+            delay=5)
+    await tb.settle()
+    entry = tb.itt.get(3)
+    assert entry["dyn"]["state"] == E["ITT_RNR_WAIT"]
+    arm = tb.out["arm"][-1]
+    assert arm["id"] & 3 == E["TK_RNR"] and arm["id"] >> 2 == 1
+    assert entry["dyn"]["due"] == arm["deadline"] & 0xFFFFFFFF
+    assert 5000 <= arm["deadline"] - tb.now() + 200 <= 5400
+    ctx = tb.get_ctx(1)
+    assert ctx["txn"]["rnr_q"] == dict(head=3, tail=3, valid=1)
+    assert ctx["peer"]["retry_valid"] == 1 and ctx["peer"]["retry_psn"] == 23
+    assert ctx["cc"]["pending"] == 1 and len(tb.out["rue"]) == 1
+
+    cocotb.log.info("CIE NACK, stale NACK and order-wait NACK")
+    tb.push(1, ptype="PT_NACK", nack_kind=E["NK_CIE"], itt_idx=4, rsn=8, psn=24, attempt=0,
+            code=0x33)
+    tb.push(1, ptype="PT_NACK", nack_kind=E["NK_RNR"], itt_idx=4, rsn=8, psn=24, attempt=2)
+    tb.push(1, ptype="PT_NACK", nack_kind=E["NK_ORDER_WAIT"], psn=30, req_window=1, rsn=12,
+            itt_idx=7, attempt=0, code=E["PT_PULL_REQ"])
+    await tb.settle()
+    entry = tb.itt.get(4)
+    assert entry["dyn"]["state"] == E["ITT_RESYNC_WAIT"]
+    assert entry["dyn"]["status"] == E["ST_CIE"] and entry["dyn"]["code"] == 0x33
+    assert tb.itt.get(3)["q_next"] == 4
+    assert tb.get_ctx(1)["txn"]["rnr_q"] == dict(head=3, tail=4, valid=1)
+    assert tb.count("CNT_NACK_RECEIVED") == 4
+    note = tb.out["fu"][-1][1]
+    assert note == dict(valid=1, req_window=1, psn=30, rsn=12, itt_idx=7, attempt=0,
+                        code=E["PT_PULL_REQ"])
+    assert [w["ack"] for w in tb.out["wake"]] == [0]
+
+
+@cocotb.test()
+async def rx_pull_data(dut):
+    """Pull data completes an unordered pull at once and a pull-data resync ends a pull."""
+    tb = Harness(dut, seed=7)
+    tb.activate(1)
+    await tb.start()
+    for idx, rsn in ((5, 9), (6, 10)):
+        tb.itt.put(idx, st=dict(conn=1, rsn=rsn, op=1, tag=0x55 + idx),
+                   dyn=dict(state=E["ITT_SENT"]))
+
+    tb.push(1, ptype="PT_PULL_DATA", psn=0, rsn=9, itt_idx=5, length=100)
+    tb.push(1, ptype="PT_PULL_DATA", psn=0, rsn=9, itt_idx=5, length=100)
+    tb.push(1, ptype="PT_RESYNC", psn=1, rsn=10, itt_idx=6, code=E["PT_PULL_DATA"])
+    await tb.settle()
+    assert len(tb.cpl) == 1
+    assert tb.cpl[0]["tag"] == 0x5A and tb.cpl[0]["length"] == 100
+    assert tb.cpl[0]["status"] == E["ST_SUCCESS"]
+    entry = tb.itt.get(5)
+    assert entry["dyn"]["state"] == E["ITT_REPORTED"] and entry["dyn"]["data_received"] == 1
+    assert entry["st"]["length"] == 100
+    entry = tb.itt.get(6)
+    assert entry["dyn"]["state"] == E["ITT_COMPLETE"]
+    assert entry["dyn"]["status"] == E["ST_RETRY_EXHAUSTED"]
+    ctx = tb.get_ctx(1)
+    assert ctx["rwin"]["rcv_base"] == 2 and ctx["rwin"]["ack_base"] == 2
+    assert tb.count("CNT_RX_DUPLICATE") == 1
+    assert [e["code"] for e in tb.errq] == [E["EQ_RESYNC_RECEIVED"]]
+
+
+@cocotb.test()
+async def rx_resync_and_retry(dut):
+    """Resync closes or frees the target entry, and an RNR retry is delivered again."""
+    tb = Harness(dut, seed=8)
+    tb.activate(1)
+    await tb.start()
+    for psn in range(4):
+        tb.push(1, psn=psn, rsn=psn)
+    await tb.settle()
+    idx = {d["psn"]: d["ttt_idx"] for d in tb.dlv}
+
+    # Answer PSNs 1 and 2 with RNR, as the transaction sublayer would
+    for psn, prev, nxt in ((1, 0, idx[2]), (2, idx[1], 0)):
+        entry = tb.ttt.get(idx[psn])
+        entry["dyn"]["state"] = E["TTT_NACKED"]
+        entry["dyn"]["nack_kind"] = E["NK_RNR"]
+        entry["nack_prev"], entry["nack_next"] = prev, nxt
+        tb.ttt.put(idx[psn], **entry)
+    tb.set_ctx(1, rcv=dict(nack=dict(head=idx[1], tail=idx[2], valid=1)))
+
+    cocotb.log.info("resync of a delivered PSN and of a NACKED PSN")
+    tb.push(1, ptype="PT_RESYNC", psn=0, rsn=0)
+    tb.push(1, ptype="PT_RESYNC", psn=1, rsn=1)
+    await tb.settle()
+    assert tb.ttt.get(idx[0])["dyn"]["state"] == E["TTT_CLOSED"]
+    assert tb.ttt.get(idx[1])["dyn"]["state"] == E["TTT_FREE"]
+    assert idx[1] in tb.ttt.free
+    ctx = tb.get_ctx(1)
+    assert ctx["rcv"]["nack"] == dict(head=idx[2], tail=idx[2], valid=1)
+    assert ctx["txn"]["ttt_list"]["head"] == idx[0]
+    assert tb.ttt.get(idx[0])["list_next"] == idx[2]
+    assert tb.ttt.get(idx[2])["list_prev"] == idx[0]
+    assert ctx["txn"]["ttt_count"] == 3
+    assert ctx["rwin"]["ack_base"] == 2 and ctx["rwin"]["ack_bitmap"] == 0
+    assert len(tb.errq) == 2
+
+    cocotb.log.info("retry with the wrong attempt, then the right one")
+    tb.push(1, psn=2, rsn=2, retry=1, attempt=2, handle=0xBEEF)
+    tb.push(1, psn=2, rsn=2, retry=1, attempt=1, handle=0xBEEF)
+    await tb.settle()
+    assert len(tb.dlv) == 5
+    retry = tb.dlv[-1]
+    assert retry["retry"] == 1 and retry["ttt_idx"] == idx[2] and retry["handle"] == 0xBEEF
+    entry = tb.ttt.get(idx[2])
+    assert entry["dyn"]["state"] == WITH_ULP and entry["st"]["attempt"] == 1
+    ctx = tb.get_ctx(1)
+    assert ctx["rcv"]["nack"]["valid"] == 0
+    assert (ctx["rcv"]["retry_valid"], ctx["rcv"]["retry_psn"], ctx["rcv"]["retry_attempt"]) == \
+        (1, 2, 1)
+
+    cocotb.log.info("NACK query answered from the list head or with none pending")
+    tb.push(1, ptype="PT_NACK_QUERY", psn=0)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    assert ctx["rcv"]["none_pending_owed"] == 1 and ctx["rcv"]["nack_cursor_valid"] == 0
+
+
+@cocotb.test()
+async def rx_random_windows(dut):
+    """Random pushes on three connections under backpressure, checked against a window model."""
+    tb = Harness(dut, seed=9, backpressure=0.3)
+    for conn in range(3):
+        tb.activate(conn)
+    await tb.start()
+    models = {conn: WindowModel() for conn in range(3)}
+    cursor = {conn: 0 for conn in range(3)}
+    sent = []
+    seen = []
+    for step in range(600):
+        conn = tb.rng.randrange(3)
+        psn = min(127, max(0, cursor[conn] + tb.rng.randint(-4, 12)))
+        cursor[conn] += tb.rng.random() < 0.6
+        if tb.rng.random() < 0.02:
+            psn = 300
+        sent.append((conn, psn))
+        tb.push(conn, psn=psn, rsn=psn, handle=psn)
+        if step % 100 == 99:
+            cocotb.log.info("sent %d packets", step + 1)
+            tb.hold_credits = step % 200 == 99
+        if step % 8 == 7:
+            # Return delivered entries to the pool, as the ULP answers would
+            await tb.settle(2)
+            for d in tb.dlv:
+                tb.ttt.free.append(d["ttt_idx"])
+            seen += tb.dlv
+            tb.dlv = []
+    tb.hold_credits = False
+    await tb.settle()
+    seen += tb.dlv
+
+    # Every delivery must be a new PSN inside the window at that moment
+    assert tb.count("CNT_RX_DROP_NO_TTT") == 0
+    delivered = 0
+    for conn in range(3):
+        got = [d["psn"] for d in seen if d["conn"] == conn]
+        sent_here = {psn for c, psn in sent if c == conn}
+        for psn in got:
+            assert psn in sent_here
+            assert models[conn].push(psn) == "deliver", f"conn {conn} PSN {psn} delivered twice"
+        ctx = tb.get_ctx(conn)
+        assert ctx["rwin"]["rcv_base"] == models[conn].rcv_base
+        assert ctx["rwin"]["rcv_bitmap"] == models[conn].rcv_bitmap()
+        delivered += len(got)
+    dropped = tb.count("CNT_RX_DROP_NO_SLOT")
+    cocotb.log.info("%d packets, %d dropped for lack of a slot, %d delivered", len(sent), dropped,
+                    delivered)
+    assert tb.count("CNT_RX_PACKETS") == len(sent)
+    assert delivered + dropped + tb.count("CNT_RX_DUPLICATE") + \
+        tb.count("CNT_RX_OUT_OF_WINDOW") == len(sent)
+    assert dropped > 0
+
+
+@cocotb.test()
+async def rx_throughput(dut):
+    """One push every four cycles over four connections, with bursts of eight, loses nothing."""
+    tb = Harness(dut, seed=10)
+    tb.recycle = True
+    for conn in range(4):
+        tb.activate(conn)
+    await tb.start()
+    psn = [0] * 4
+    total = 0
+    for burst in range(25):
+        for _ in range(8):
+            conn = tb.rng.randrange(4)
+            tb.push(conn, psn=psn[conn], rsn=psn[conn])
+            psn[conn] += 1
+            total += 1
+        tb.idle(24)
+    start = tb.cycle
+    await tb.settle()
+    cycles = tb.cycle - start
+    cocotb.log.info("%d pushes delivered, %d dropped", len(tb.dlv), tb.count("CNT_RX_DROP_NO_SLOT"))
+    assert tb.count("CNT_RX_DROP_NO_SLOT") == 0 and len(tb.dlv) == total
+    for conn in range(4):
+        assert tb.get_ctx(conn)["rwin"]["rcv_base"] == psn[conn]
+    assert cycles > 0
+
+
+@cocotb.test()
+async def rx_resync_follow_ups(dut):
+    """A resync that ends a pull queues a follow-up, and one that skips the next RSN asks for a
+    held walk."""
+    tb = Harness(dut, seed=11)
+    tb.activate(1)
+    tb.activate(2, ordered=1)
+    await tb.start()
+
+    cocotb.log.info("resync of a pull, so the completion walk reports it")
+    tb.itt.put(6, st=dict(conn=1, rsn=10, op=1, tag=0x5B), dyn=dict(state=E["ITT_SENT"]))
+    tb.push(1, ptype="PT_RESYNC", psn=0, rsn=10, itt_idx=6, code=E["PT_PULL_DATA"])
+    await tb.settle()
+    assert tb.itt.get(6)["dyn"]["status"] == E["ST_RETRY_EXHAUSTED"]
+    assert [conn for conn, _ in tb.out["fu"]] == [1], f"follow-ups {tb.out['fu']}"
+
+    cocotb.log.info("resync of the next RSN on an ordered connection with held arrivals")
+    for psn in (0, 2, 3):
+        tb.push(2, psn=psn, rsn=psn)
+    await tb.settle()
+    assert tb.get_ctx(2)["rcv"]["held"]["valid"] == 1 and tb.out["held"] == []
+    tb.push(2, ptype="PT_RESYNC", psn=1, rsn=1)
+    await tb.settle()
+    assert tb.get_ctx(2)["rcv"]["next_dlv_rsn"] == 2
+    assert tb.out["held"] == [2], f"held walks {tb.out['held']}"
+
+
+def test_rx_proc():
+    sources = runner.read_filelist("isz_rx_proc.f") + [str(HERE / "tb_rx_proc.sv")]
+    runner.run("tb_rx_proc", "test_rx_proc", sources, "rx_loss/rx_proc", test_dir=HERE)
