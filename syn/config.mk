@@ -1,0 +1,38 @@
+# Synthesis of one build on ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(SYNTH_TOP)
+export DESIGN_NICKNAME = $(SYNTH_TOP)
+export NUM_CORES = 4
+
+# Expand a file list, following -F into nested lists
+expand_list = $(foreach item,$(shell sed 's/^-F */-F:/' $(1)), \
+	$(if $(filter -F:%,$(item)), \
+		$(call expand_list,$(abspath $(dir $(1))$(patsubst -F:%,%,$(item)))), \
+		$(abspath $(dir $(1))$(item))))
+
+export VERILOG_FILES = $(strip $(call expand_list,$(SYNTH_FILE_LIST)))
+export VERILOG_DEFINES = -D ISZ_ASAP7_MACROS
+export SDC_FILE = $(dir $(DESIGN_CONFIG))constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE =
+
+# RAM macros chosen by the wrappers
+MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 \
+	fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Allow the reciprocal ROMs of isz_rue (4096 x 15), which Yosys maps to logic.
+# RAMs over 4,096 bits reach the macros through the wrappers, not through this limit.
+export SYNTH_MEMORY_MAX_BITS = 65536
