@@ -1,0 +1,111 @@
+# Isonzo-RDMA transport engine
+
+Isonzo-RDMA is a reliable-transport engine for a 100 Gb/s RDMA and
+NVMe-over-fabrics NIC. It sits between the verbs or NVMe engine (the ULP) and
+the inline packet-security stage, and carries push and pull transactions for
+2,048 connections over separate request and data windows, with selective
+ACKs, loss recovery, RNR and completion-in-error, a timer wheel, a calendar
+pacer and a delay-based rate-update engine. The RTL is hand-written
+SystemVerilog for one clock near 400 MHz on ASAP7.
+
+## Block diagram
+
+```
+ ULP requests ───►┌─────────────┐   wakes    ┌──────────────────────┐  TX headers
+ ULP answers  ───►│ isz_txn     │───────────►│ isz_tx_sched         │──────────────►
+ deliveries,  ◄───│ transactions│            │ lists, pacer, rates  │  (AXIS 256)
+ completions      └─────┬───────┘            └──────────┬───────────┘
+                        │ acquire / release             │
+ RX headers  ┌──────────▼─────────────────────────────────▼────────────┐
+ (AXIS 256) ►│ isz_ctx_store: 2 slices, 16-line write-back caches,    │◄─ isz_regs
+ isz_rx_proc │ banked SRAM, per-connection locks in arrival order     │   (AXI4-Lite)
+             └──────▲──────────────────────▲──────────────────▲───────┘
+                    │                      │                  │
+             ┌──────┴──────┐  arm/fire ┌───┴────────────┐ ┌───┴──────────┐
+             │ isz_loss    │◄─────────►│ isz_timer_wheel│ │ isz_rue and  │
+             └─────────────┘           └────────────────┘ │ isz_rate_port│
+ pools (isz_pool): descriptors, ITT, TTT, 4 x connections  └──────────────┘
+```
+
+## Features
+
+- Push and pull transactions, one packet each, on a data window of 128 PSNs
+  and a request window of 32 per connection.
+- Ordered and unordered connections, with an append-only held list for
+  ordered delivery.
+- Coalesced BACK and EACK acknowledgements with data-received,
+  data-acknowledged and request bitmaps.
+- RNR with attempt numbers, completion-in-error, NACK list and NACK query,
+  resync, retransmit limit.
+- Context store with a write-back cache in register-file macros, banked SRAM
+  and per-connection hazard tracking across six client ports.
+- Two-level timer wheel of four timers per connection.
+- Rate-update engine with separate fabric and endpoint windows, a generated
+  reciprocal table and one Newton step.
+- AXI4-Lite registers for connection commands, parameters, counters and an
+  error queue with an interrupt.
+
+The documents in `doc/` give the details: `interface.rst` is the
+specification of everything seen at the ports, `microarchitecture.rst`
+describes the units, `rate_update.rst` the rate arithmetic,
+`design_review.rst` the review findings and their tests, and `models.rst` the
+protocol models.
+
+## Building and testing
+
+The test command, which `.ci/run` calls, is
+
+```
+make lint elab test
+```
+
+`.ci/run` installs the Python packages it needs (cocotb 2.1, cocotbext-axi,
+pytest, pytest-xdist) and the system packages that may be missing. Verilator,
+slang and Yosys are expected on the machine. `make model` runs the rumur
+models (outside CI) and `make synth` the Yosys and OpenSTA run on ASAP7
+(outside CI).
+
+| target | what it does |
+|---|---|
+| `lint` | Verilator `-Wall` and slang on each shipped build, waivers in `lint/verilator.vlt` |
+| `elab` | Yosys `read_slang`, rejects latches, loops, undriven and multiply driven nets |
+| `test` | unit testbenches in `dv/unit/` and top-level tests in `dv/top/` |
+| `model` | rumur models in `model/` |
+| `synth` | synthesis and timing, results in `syn/README.rst` |
+| `mutants` | planted faults of `dv/mutants/mutants.rst` against their tests |
+
+The 256-connection build used for layout is `syn/isz_transport_c256.sv`,
+which sets `CFG` to `isz_pkg::CFG_C256`. Everything else is the same
+configuration struct.
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| Timer lateness, 8,192 armed, 1,466 in one level-1 slot | 0 to 128 ns | 0 to 83 ns | `make test` (dv/unit/timer_wheel) |
+| Rate-update error against the float reference | 1 LSB | 1 LSB | `make test` (dv/unit/rue) |
+| Context grant latency, idle: hit, clean miss, dirty miss | | 2, 3, 4 cycles | `make test` (dv/unit/ctx_store) |
+| Context store throughput under thrash, per slice | | 0.74 to 0.77 acquires per cycle | `make test` (dv/unit/ctx_store) |
+
+## Known issues
+
+Each line is a feature not yet built, a failing test or a missed target.
+
+| area | issue |
+|---|---|
+| ordered delivery | `test_push_pull_ordered` fails: an ordered pull completes with its request length instead of the data length, and refused copies on ordered connections can stall the run. |
+| random traffic | `test_random_mixed` fails: lossless random traffic on 96 connections stalls with transactions open, and some transactions complete retry-exhausted although nothing is lost. |
+| backpressure | `test_backpressure` fails on the same ordered-connection faults when every output stream is throttled. |
+| RNR and CIE | `test_answers_rnr_cie` fails: pulls stay open after RNR answers on ordered connections. |
+| lossy network | Loss recovery (RACK, probe, RTO, retransmit limit, resync, NACK query) is in the RTL, but no top-level test yet runs with drops or duplicates, and none of the corner cases of the requirements (PSN wrap with a loss, ACK matched to a retransmission, RNR NACK lost twice) has a test. |
+| receive bursts | The receive processor keeps four connections locked at a time. A burst of more packets for one connection is dropped and counted as `RX_DROP_NO_SLOT` (65 resyncs in consecutive cycles kept 19). |
+| receive throughput | Pool reads in the receive processor issue only into an empty next stage, which removes a combinational loop through the pool arbiter and halves the rate of pull data and NACKs. |
+| targets | Not yet measured: 100 Mpps per direction over 200,000 cycles at 2,048 connections, 99 % of paced packets within 64 ns at 90 % load, and 40 cycles from an ACK to the next transmit decision. |
+| reclaim | The target side does not arm the reclaim timer for TTT entries, and a resync past the retransmit limit sets ERROR without running the reclaim walk. |
+| error queue | `EQ_RESYNC_SENT` entries are not written. The 64 entries sit in flops. |
+| list walks | To find the lowest waiting RNR request, the held walk reads up to 16 list entries under one lock, where the rule is 8. |
+| context size | The context is 1,843 bits against a budget of about 1,300, so the context SRAM is 3.8 Mbit at 2,048 connections. |
+| synthesis | `make synth` has run on units only. `isz_ctx_store` is 457,888 cells because its line RAMs under 4,096 bits are built from cells and each port's release buffer uses 41 register-file macros. Before placement the timer wheel (WNS -5,557 ps) and the scheduler (-3,346 ps) fail on unbuffered high-fanout nets (see `syn/README.rst`). The whole transport has not been synthesized, and `make pnr` has not run. |
+| timer wheel | More than about 2,000 timers in one level-1 slot fire late. `isz_timer_wheel.sv` is 904 lines and not split. |
+| reset | Reset in mid-traffic and a run from random initial state are not yet tested at the top level. |
+| sign-off | `coverage`, `formal` and `mutants` are not yet in CI. The mutant table is drawn and committed, and its rows have not all run. |
