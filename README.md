@@ -86,6 +86,14 @@ configuration struct.
 | Rate-update error against the float reference | 1 LSB | 1 LSB | `make test` (dv/unit/rue) |
 | Context grant latency, idle: hit, clean miss, dirty miss | | 2, 3, 4 cycles | `make test` (dv/unit/ctx_store) |
 | Context store throughput under thrash, per slice | | 0.74 to 0.77 acquires per cycle | `make test` (dv/unit/ctx_store) |
+| Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 166 s | `make model` |
+| Context-store pipeline model, 1 slice, 2 lines, 3 ports | no error, bounded grant | 23,860,188 states, 187 s, every grant within 16 cycles | `make model` |
+
+What each model leaves out is listed in `doc/models.rst`. The protocol model
+has one initiator and one target on one connection, a fault budget of two
+losses, duplicates or early timeouts per run, no ERROR state, no full windows
+and no teardown. The context-store model has one slice and leaves out reset
+and the init sweep.
 
 ## Known issues
 
@@ -108,4 +116,5 @@ Each line is a feature not yet built, a failing test or a missed target.
 | synthesis | `make synth` has run on units only. `isz_ctx_store` is 457,888 cells because its line RAMs under 4,096 bits are built from cells and each port's release buffer uses 41 register-file macros. Before placement the timer wheel (WNS -5,557 ps) and the scheduler (-3,346 ps) fail on unbuffered high-fanout nets (see `syn/README.rst`). The whole transport has not been synthesized, and `make pnr` has not run. |
 | timer wheel | More than about 2,000 timers in one level-1 slot fire late. `isz_timer_wheel.sv` is 904 lines and not split. |
 | reset | Reset in mid-traffic and a run from random initial state are not yet tested at the top level. |
+| review cases | The second review's cases are built into the RTL (attempt numbers, PSN map, pull credits, retry receipt, order-wait NACK), but only the PSN map has a directed test (`dv/unit/rx_proc`, retry and resync lookup). The duplicate-RNR-NACK, pull-flood, slow-ULP and loss-behind-RNR tests are not yet written. The 3-bit attempt number wraps after eight RNR answers to one push, so a late NACK of attempt n can match attempt n + 8. |
 | sign-off | `coverage`, `formal` and `mutants` are not yet in CI. The mutant table is drawn and committed, and its rows have not all run. |
