@@ -169,7 +169,8 @@ needed a fix.
      - The target keeps a PSN map in SRAM from connection, window and PSN
        to TTT index, written at allocation (about 4.3 Mbit at 2,048
        connections).
-     - planned: test_rnr_retry_and_resync_lookup, make synth memory report
+     - dv/unit/rx_proc ``rx_resync_and_retry`` (lookup through the map).
+       Planned: make synth memory report
    * - 3
      - The ULP posts pulls faster than the full request window drains. The
        queued pulls take every ITT entry and the request stream stalls
