@@ -661,6 +661,8 @@ KNOWN_ISSUES = {
                          "backpressure",
     "test_answers_rnr_cie": "RNR and CIE answers: pulls left open after RNR on ordered "
                             "connections",
+    "test_init_and_first_access": "a pull stays open after NACKs and resends, and the run "
+                                  "stops on the watchdog",
 }
 
 

@@ -105,6 +105,7 @@ Each line is a feature not yet built, a failing test or a missed target.
 | random traffic | `test_random_mixed` fails: lossless random traffic on 96 connections stalls with transactions open, and some transactions complete retry-exhausted although nothing is lost. |
 | backpressure | `test_backpressure` fails on the same ordered-connection faults when every output stream is throttled. |
 | RNR and CIE | `test_answers_rnr_cie` fails: pulls stay open after RNR answers on ordered connections. |
+| init and first access | `test_init_and_first_access` passes its init and first-access checks, then fails when its traffic phase stops on the watchdog with one pull open after NACKs and resends. |
 | lossy network | Loss recovery (RACK, probe, RTO, retransmit limit, resync, NACK query) is in the RTL, but no top-level test yet runs with drops or duplicates, and none of the corner cases of the requirements (PSN wrap with a loss, ACK matched to a retransmission, RNR NACK lost twice) has a test. |
 | receive bursts | The receive processor keeps four connections locked at a time. A burst of more packets for one connection is dropped and counted as `RX_DROP_NO_SLOT` (65 resyncs in consecutive cycles kept 19). |
 | receive throughput | Pool reads in the receive processor issue only into an empty next stage, which removes a combinational loop through the pool arbiter and halves the rate of pull data and NACKs. |
