@@ -1305,6 +1305,66 @@ async def throughput(dut):
     bench.finish("throughput")
 
 
+@cocotb.test()
+async def paced_crowd(dut):
+    """Paced connections with short intervals share calendar slots and send every push."""
+    bench = Bench(dut, seed=707)
+    bench.tx_ready_rate = 1.0
+    await bench.start()
+    await bench.wait_init()
+    rng = bench.rng
+    conns = list(range(1, CONNS, 2))[:24]
+    for conn in conns:
+        ctx = bench.active_ctx(conn)
+        pushes = bench.queue_itt(conn, ctx, OP_PUSH, 16, rng.randrange(PSN_MOD))
+        ctx["txn"]["push_q"] = bench.as_list(pushes)
+        bench.add_conn(conn, ctx)
+        bench.model.push_q[conn] = list(pushes)
+        bench.result(conn, 1, CWND_ONE, rng.choice((20, 40, 64)), 1)
+        bench.model.rate[conn] = {"gen": 1, "cwnd": CWND_ONE, "paced": 1}
+    await bench.run(20)
+    for conn in conns:
+        bench.wake(conn, 0)
+    log(f"{len(conns)} paced connections woken")
+    await bench.settle(quiet=2000)
+    for conn in conns:
+        if bench.model.data_packets[conn] != 16:
+            bench.fail(f"conn {conn} sent {bench.model.data_packets[conn]} of 16")
+    bench.check_final()
+    bench.finish("paced_crowd")
+
+
+@cocotb.test()
+async def stream_stall(dut):
+    """A long stall of the transmit stream fills the output queues without losing a beat."""
+    bench = Bench(dut, seed=808)
+    await bench.start()
+    await bench.wait_init()
+    rng = bench.rng
+    conns = list(range(0, CONNS, 3))[:16]
+    for conn in conns:
+        ctx = bench.active_ctx(conn)
+        ctx["rcv"]["ack_owed"] = 1
+        pushes = bench.queue_itt(conn, ctx, OP_PUSH, 12, rng.randrange(PSN_MOD))
+        ctx["txn"]["push_q"] = bench.as_list(pushes)
+        bench.add_conn(conn, ctx)
+        bench.model.push_q[conn] = list(pushes)
+    bench.tx_ready_rate = 0.0
+    for conn in conns:
+        bench.wake(conn, 0)
+        bench.wake(conn, 1)
+    await bench.run(3000)
+    log(f"stream stalled for 3000 cycles, {len(bench.packets)} packets out")
+    bench.tx_ready_rate = 0.3
+    await bench.settle(quiet=2000)
+    for conn in conns:
+        if bench.model.data_packets[conn] != 12 or bench.model.ack_packets[conn] != 1:
+            bench.fail(f"conn {conn}: {bench.model.data_packets[conn]} of 12 pushes, "
+                       f"{bench.model.ack_packets[conn]} ACKs")
+    bench.check_final()
+    bench.finish("stream_stall")
+
+
 def test_tx_sched():
     sources = runner.read_filelist("isz_tx_sched.f") + [str(HERE / "tb_tx_sched.sv")]
     runner.run("tb_tx_sched", "test_tx_sched", sources, "tx_sched/unit",
