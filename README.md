@@ -103,7 +103,7 @@ Each line is a feature not yet built, a failing test or a missed target.
 |---|---|
 | ordered delivery | `test_push_pull_ordered` fails: an ordered pull completes with its request length instead of the data length, and refused copies on ordered connections can stall the run. |
 | random traffic | `test_random_mixed` fails: lossless random traffic on 96 connections stalls with transactions open, and some transactions complete retry-exhausted although nothing is lost. |
-| backpressure | `test_backpressure` fails on the same ordered-connection faults when every output stream is throttled. |
+| backpressure | `test_backpressure` stays marked as a known issue. It failed on the ordered-connection faults and passed in the last clean-clone run, but it has passed only once so far. |
 | RNR and CIE | `test_answers_rnr_cie` fails: pulls stay open after RNR answers on ordered connections. |
 | init and first access | `test_init_and_first_access` passes its init and first-access checks, then fails when its traffic phase stops on the watchdog with one pull open after NACKs and resends. |
 | lossy network | Loss recovery (RACK, probe, RTO, retransmit limit, resync, NACK query) is in the RTL, but no top-level test yet runs with drops or duplicates, and none of the corner cases of the requirements (PSN wrap with a loss, ACK matched to a retransmission, RNR NACK lost twice) has a test. |
