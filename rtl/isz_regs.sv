@@ -234,6 +234,32 @@ module isz_regs #(
     rue_params                  = isz_rue_pkg::rue_param_t'(rue_word);
   end
 
+  // Address ranges and the register map, shared by reads and writes
+  function automatic logic in_param_range(logic [15:0] addr);
+    return (addr >= A_PARAM_BASE) && (addr < A_PARAM_BASE + 16'(4 * NUM_PARAMS));
+  endfunction
+
+  function automatic logic in_rue_range(logic [15:0] addr);
+    return (addr >= A_RUE_BASE) && (addr < A_RUE_END);
+  endfunction
+
+  function automatic logic in_counter_range(logic [15:0] addr);
+    return (addr >= A_COUNTER_BASE) && (addr < A_COUNTER_BASE + 16'(4 * NUM_COUNTERS));
+  endfunction
+
+  function automatic logic in_map(logic [15:0] addr);
+    if (in_param_range(addr) || in_rue_range(addr) || in_counter_range(addr)) return 1'b1;
+    case ({addr[15:2], 2'b00})
+      A_ID, A_VERSION, A_CONFIG, A_STATUS, A_CONTROL, A_CMD_PEER, A_CMD_FLAGS, A_CMD_CWND,
+      A_CMD_FABRIC, A_CMD_ENDPOINT, A_COMMAND, A_RES_CTL, A_RES_NEXT_PSN, A_RES_NEXT_REQ_PSN,
+      A_RES_PEER_RCV, A_RES_PEER_ACK, A_RES_PEER_REQ, A_RES_RCV_BASE, A_RES_ACK_BASE,
+      A_RES_REQ_BASE, A_DESC_LEVEL, A_ITT_LEVEL, A_TTT_LEVEL, A_ERRQ_COUNT, A_ERRQ_CTRL,
+      A_ERRQ_POP, A_ERRQ_DATA0, A_ERRQ_DATA1, A_ERRQ_DATA2, A_ERRQ_DATA3:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // Decode writes
   logic       in_params;
   logic       in_rue;
@@ -242,25 +268,13 @@ module isz_regs #(
   logic       wr_command;
   logic       wr_known;
 
-  assign in_params  = (wr_addr >= A_PARAM_BASE) && (wr_addr < A_PARAM_BASE + 16'(4 * NUM_PARAMS));
-  assign in_rue     = (wr_addr >= A_RUE_BASE) && (wr_addr < A_RUE_END);
+  assign in_params  = in_param_range(wr_addr);
+  assign in_rue     = in_rue_range(wr_addr);
   assign param_sel  = 8'((wr_addr - A_PARAM_BASE) >> 2);
   assign rue_sel    = 8'((wr_addr - A_RUE_BASE) >> 2);
   assign wr_command = wr_valid && (wr_addr[15:2] == A_COMMAND[15:2]);
 
-  always_comb begin
-    wr_known = in_params || in_rue ||
-               ((wr_addr >= A_COUNTER_BASE) && (wr_addr < A_COUNTER_BASE + 16'(4 * NUM_COUNTERS)));
-    case ({wr_addr[15:2], 2'b00})
-      A_ID, A_VERSION, A_CONFIG, A_STATUS, A_CONTROL, A_CMD_PEER, A_CMD_FLAGS, A_CMD_CWND,
-      A_CMD_FABRIC, A_CMD_ENDPOINT, A_COMMAND, A_RES_CTL, A_RES_NEXT_PSN, A_RES_NEXT_REQ_PSN,
-      A_RES_PEER_RCV, A_RES_PEER_ACK, A_RES_PEER_REQ, A_RES_RCV_BASE, A_RES_ACK_BASE,
-      A_RES_REQ_BASE, A_DESC_LEVEL, A_ITT_LEVEL, A_TTT_LEVEL, A_ERRQ_COUNT, A_ERRQ_CTRL,
-      A_ERRQ_POP, A_ERRQ_DATA0, A_ERRQ_DATA1, A_ERRQ_DATA2, A_ERRQ_DATA3:
-      wr_known = 1'b1;
-      default: ;
-    endcase
-  end
+  assign wr_known = in_map(wr_addr);
 
   // Connection commands
   typedef enum logic [2:0] {
@@ -472,16 +486,15 @@ module isz_regs #(
   assign read_rue_sel     = 8'((rd_addr - A_RUE_BASE) >> 2);
   assign read_counter_sel = 8'((rd_addr - A_COUNTER_BASE) >> 2);
   assign rd_done          = rd_valid;
+  assign rd_error         = !in_map(rd_addr);
 
   always_comb begin
-    rd_data  = '0;
-    rd_error = 1'b0;
-    if ((rd_addr >= A_PARAM_BASE) && (rd_addr < A_PARAM_BASE + 16'(4 * NUM_PARAMS))) begin
+    rd_data = '0;
+    if (in_param_range(rd_addr)) begin
       rd_data = param_word[read_param_sel];
-    end else if ((rd_addr >= A_RUE_BASE) && (rd_addr < A_RUE_END)) begin
+    end else if (in_rue_range(rd_addr)) begin
       if (int'(read_rue_sel) < RUE_WORDS) rd_data = rue_word[read_rue_sel];
-    end else if ((rd_addr >= A_COUNTER_BASE) &&
-                 (rd_addr < A_COUNTER_BASE + 16'(4 * NUM_COUNTERS))) begin
+    end else if (in_counter_range(rd_addr)) begin
       rd_data = counter[read_counter_sel];
     end else begin
       case ({rd_addr[15:2], 2'b00})
@@ -522,7 +535,7 @@ module isz_regs #(
         A_ERRQ_DATA1: if (errq_head_valid) rd_data = {8'b0, errq_head.psn};
         A_ERRQ_DATA2: if (errq_head_valid) rd_data = {8'b0, errq_head.rsn};
         A_ERRQ_DATA3: if (errq_head_valid) rd_data = errq_head.stamp;
-        default:            rd_error = 1'b1;
+        default:            ;
       endcase
     end
   end
