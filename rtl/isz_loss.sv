@@ -671,13 +671,18 @@ module isz_loss #(
     end
 
     case (state)
-      // Clear the count of the refused copy and hold it until rto_min_ns from now
+      // Clear the count of the refused copy. Its send time is set back so that the retransmit
+      // timeout, and with it the resend, comes rto_min_ns from now.
       S_NOTE: begin
         if (note_step == 3'd1 && itt_rsp_valid) note_desc_idx <= itt_rsp_rdata.dyn.desc_idx;
         if (note_step == 3'd3 && desc_rsp_valid) begin
           note_entry                <= desc_rsp_rdata;
           note_entry.dyn.retx_count <= '0;
-          note_entry.dyn.send_t1    <= hold_t1;
+          note_entry.dyn.send_t1    <= hold_t1 - rto;
+        end
+        if (note_step == 3'd0) begin
+          rto <= (56'(rto_base) << work.snd.rto_backoff) > 56'(32'hffff_ffff) ? 32'hffff_ffff :
+              t1_t'(56'(rto_base) << work.snd.rto_backoff);
         end
       end
 

@@ -208,15 +208,16 @@ module isz_rx_recv (
             act.cnt[CNT_RX_DUPLICATE] = !itt_pull_match;
             if (itt_pull_match) begin
               // Mark the pull answered
-              act.itt_entry.valid                  = 1'b1;
-              act.itt_entry.idx                    = pidx_t'(hdr.itt_idx);
-              act.itt_entry.mask[ITT_G_DYN]        = 1'b1;
-              act.itt_entry.mask[ITT_G_STATIC]     = 1'b1;
-              act.itt_entry.data                   = itt;
-              act.itt_entry.data.st.length         = len_t'(hdr.length);
+              act.itt_entry.valid = 1'b1;
+              act.itt_entry.idx = pidx_t'(hdr.itt_idx);
+              act.itt_entry.mask[ITT_G_DYN] = 1'b1;
+              act.itt_entry.mask[ITT_G_STATIC] = 1'b1;
+              act.itt_entry.data = itt;
+              // A pull completed in error keeps its request length
+              act.itt_entry.data.st.length = hdr.code != '0 ? itt.st.length : len_t'(hdr.length);
               act.itt_entry.data.dyn.data_received = 1'b1;
-              act.itt_entry.data.dyn.status        = hdr.code != '0 ? ST_CIE : ST_SUCCESS;
-              act.itt_entry.data.dyn.code          = hdr.code;
+              act.itt_entry.data.dyn.status = hdr.code != '0 ? ST_CIE : ST_SUCCESS;
+              act.itt_entry.data.dyn.code = hdr.code;
               if (!ordered) begin
                 act.itt_entry.data.dyn.state = ITT_REPORTED;
                 act.cpl_valid                = 1'b1;
@@ -226,7 +227,7 @@ module isz_rx_recv (
                 act.cpl.rsn                  = itt.st.rsn;
                 act.cpl.status               = act.itt_entry.data.dyn.status;
                 act.cpl.code                 = hdr.code;
-                act.cpl.length               = len_t'(hdr.length);
+                act.cpl.length               = act.itt_entry.data.st.length;
               end
             end
           end

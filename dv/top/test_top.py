@@ -654,15 +654,13 @@ async def test_full_size_smoke(dut):
 SINGLE_TESTS = ["test_register_map"]
 # Known issues: these fail on the design as it stands and are listed in the README
 KNOWN_ISSUES = {
-    "test_push_pull_ordered": "ordered pulls complete with the request length, and refused "
-                              "copies on ordered connections stall the run",
-    "test_random_mixed": "lossless random traffic stalls with transactions open",
-    "test_backpressure": "ordered pull completion length and order-wait NACK fields under "
-                         "backpressure",
-    "test_answers_rnr_cie": "RNR and CIE answers: pulls left open after RNR on ordered "
-                            "connections",
-    "test_init_and_first_access": "a pull stays open after NACKs and resends, and the run "
-                                  "stops on the watchdog",
+    "test_push_pull_ordered": "an ordered connection stops after a burst of order-wait refusals, "
+                              "with requests never delivered",
+    "test_random_mixed": "a pull on an ordered connection never completes after its data arrives",
+    "test_init_and_first_access": "a pull on an ordered connection never completes after its "
+                                  "data arrives",
+    "test_answers_rnr_cie": "no EQ_RESYNC_SENT entry is written for the resync after a push "
+                            "completed in error",
 }
 
 

@@ -423,8 +423,11 @@ async def loss_walk_limit_and_retries(dut):
     await tb.settle()
     desc = tb.desc.get(idxs[0])
     assert desc["dyn"]["retx_count"] == 0 and desc["dyn"]["resync"] == 0
-    hold = (desc["dyn"]["send_t1"] - tb.now()) % (1 << 32)
-    assert 1500 <= hold <= 2000, hold
+    # The resend is due one retransmit timeout after the new send time, rto_min_ns from the NACK
+    rto = max(tb.params["rto_min_ns"], 0)
+    due = (desc["dyn"]["send_t1"] + rto - tb.now()) % (1 << 32)
+    assert 1500 <= due <= 2000, due
+    assert tb.out["arm"][-1]["conn"] == 3
     ctx = tb.get_ctx(3)
     assert ctx["snd"]["retx"]["valid"] == 0 and ctx["snd"]["send_order"]["head"] == idxs[0]
 
