@@ -451,8 +451,9 @@ Verilator lint of its unit is passed over for the next line.
 
 The table only grows. A row leaves it only when its fault does not build or
 its line is gone from the RTL, and ``mutants_draw.py --add`` then draws new
-rows with new ids. A line that has moved is found by its text, and a run with
-``--update`` records its new line number.
+rows with new ids. A line that has moved is found by its text, at the nearest
+place within 20 lines or anywhere in the file if the text is unique there,
+and a run with ``--update`` records its new line number.
 
 Running the rows
 ----------------
@@ -465,6 +466,12 @@ A unit is listed there once its own tests pass and its rows are killed. To
 run chosen rows and write their results into this table, use::
 
     python3 scripts/mutants_run.py --ids M01,M02 --update
+
+Each row builds its copy under ``build/mutants/<id>/`` and stops at the first
+failing cocotb test, because that failure already kills the fault. A row
+marked equivalent is checked again with eqy instead of its test, on the
+module that holds the line and at that module's default parameters. Add
+``--prove`` to check any row with eqy.
 
 .. list-table:: Results
    :header-rows: 1
@@ -479,6 +486,8 @@ run chosen rows and write their results into this table, use::
      - The test passed on the copy. The row needs a new test or a proof.
    * - equivalent
      - eqy or mcy proved that the fault changes no output.
+   * - not proved
+     - eqy found a difference or could not finish.
    * - waived
      - The survivor is accepted for the reason in the note. At most two rows
        may be waived.
@@ -643,7 +652,7 @@ def draw(candidates, wanted, used, first_id):
             if not any(wanted.values()):
                 break
             unit, kind, text = candidates[key]
-            if key in used or not wanted[(unit, kind)]:
+            if key in used or not wanted.get((unit, kind)):
                 continue
             path, number = key.rsplit(":", 1)
             faults = mutations(text)
@@ -675,7 +684,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", type=Path, default=TABLE, help="table to write")
     parser.add_argument("--add", action="store_true",
-                        help="top up each unit's share in an existing table, adding rows only")
+                        help="replace the rows that left an existing table, adding rows only")
     parser.add_argument("--list", action="store_true", help="print the statement lines and stop")
     args = parser.parse_args()
 
@@ -685,23 +694,27 @@ def main():
             print(f"{unit:11} {kind:8} {key}: {text.strip()}")
         return
 
-    # Draw a new table once, and later only add rows
+    # Draw a new table once, and later only add rows in place of those that left
     if args.table.exists() and not args.add:
         sys.exit(f"draw: {args.table} exists, rows are only added with --add")
-    rows = read_table(args.table) if args.add else []
-    for row in rows:
-        if row["result"] in ("no-build", "line gone"):
-            print(f"draw: {row['id']} leaves the table, {row['result']}")
-    rows = [row for row in rows if row["result"] not in ("no-build", "line gone")]
-    wanted = plan(candidates, TOTAL)
-    for row in rows:
-        key = (row["unit"], row["note"].split(",")[0])
-        wanted[key] = max(wanted.get(key, 0) - 1, 0)
-    if not any(wanted.values()):
-        print("draw: every unit has its share, nothing added")
-        return
-    next_id = max([int(row["id"][1:]) for row in read_table(args.table)] if args.add else [0]) + 1
-    rows += draw(candidates, wanted, {row["line"] for row in rows}, next_id)
+    if args.add:
+        rows = read_table(args.table)
+        next_id = max(int(row["id"][1:]) for row in rows) + 1
+        wanted = {}
+        for row in rows:
+            if row["result"] in ("no-build", "line gone"):
+                print(f"draw: {row['id']} leaves the table, {row['result']}")
+                key = (row["unit"], row["note"].split(",")[0])
+                wanted[key] = wanted.get(key, 0) + 1
+        if not wanted:
+            print("draw: no row has left the table, nothing added")
+            return
+        used = {row["line"] for row in rows}
+        rows = [row for row in rows if row["result"] not in ("no-build", "line gone")]
+    else:
+        rows, used, next_id = [], set(), 1
+        wanted = plan(candidates, TOTAL)
+    rows += draw(candidates, wanted, used, next_id)
     write_table(rows, args.table)
     print(f"draw: wrote {len(rows)} rows to {args.table}")
 

@@ -14,33 +14,73 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-from mutants_draw import ROOT, TABLE, read_table, write_table
+from mutants_draw import ROOT, TABLE, UNITS, read_table, write_table
 
 BUILD = ROOT / "build" / "mutants"
 
-# Results that a row may keep in the table while its fault survives
+# Lines this far from their recorded place are still followed when their text repeats
+MOVE_LIMIT = 20
+
+# Results that a row keeps in the table while its fault survives
 ACCEPTED_SURVIVORS = ("equivalent", "waived")
+
+# Equivalence check of a module in rtl/ against its copy with the fault, in one partition
+EQY = """\
+[gold]
+read_slang --top {module} -F {gold}
+prep -top {module}
+
+[gate]
+read_slang --top {module} -F {gate}
+prep -top {module}
+
+[collect *]
+group *
+
+[strategy sat]
+use sat
+depth 5
+"""
 
 
 def locate(row, lines):
     """Return the index of the row's line, following it if it moved, or None when it is gone."""
     index = int(row["line"].rsplit(":", 1)[1]) - 1
-    text = [" ".join(line.split()) for line in lines]
-    if index < len(text) and text[index] == row["old"]:
-        return index
-    if text.count(row["old"]) == 1:
-        return text.index(row["old"])
+    found = [k for k, line in enumerate(lines) if " ".join(line.split()) == row["old"]]
+    near = sorted(found, key=lambda k: abs(k - index))
+    if len(found) == 1 or (near and abs(near[0] - index) <= MOVE_LIMIT):
+        return near[0]
     return None
 
 
 def first_failures(log):
-    """Return the cocotb tests that failed, from a test log."""
-    names = re.findall(r"(\S+)\s+FAIL\s+[\d.]+", log)
+    """Return the cocotb tests that failed, in order, from a test log."""
+    names = re.findall(r"cocotb\.regression\s+(\S+) failed", log)
     return list(dict.fromkeys(name.split(".")[-1] for name in names))
 
 
-def run_row(row, timeout, keep):
-    """Apply one fault to a copy of rtl/ and run its test, returning the outcome."""
+def run_test(command, env, log_path, timeout, cwd=ROOT):
+    """Run a test until it ends, a cocotb test fails or the wall clock runs out."""
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        while True:
+            try:
+                return process.wait(timeout=2)
+            except subprocess.TimeoutExpired:
+                pass
+
+            # Stop at the first failed test, which already decides the row
+            stop = first_failures(log_path.read_text(errors="replace"))
+            if stop or time.monotonic() - start > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return 1 if stop else None
+
+
+def plant(row):
+    """Copy rtl/ for a row and apply its fault, returning the copy and the line used."""
     work = BUILD / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
@@ -51,29 +91,29 @@ def run_row(row, timeout, keep):
     lines = copy.read_text().splitlines(keepends=True)
     index = locate(row, lines)
     if index is None:
-        return {"result": "line gone", "note": "the old text is no longer in the file"}
+        return work, None
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     copy.write_text("".join(lines))
-    outcome = {"line": f"{path}:{index + 1}"}
+    return work, f"{path}:{index + 1}"
+
+
+def run_row(row, timeout, keep):
+    """Apply one fault to a copy of rtl/ and run its test, returning the outcome."""
+    work, line = plant(row)
+    if line is None:
+        return {"result": "line gone", "note": "the old text is no longer in the file"}
+    outcome = {"line": line}
 
     # Run the row's test on the copy, in a build folder of its own
     env = dict(os.environ, ISZ_RTL_DIR=str(work / "rtl"), ISZ_BUILD_DIR=str(work / "build"))
     if shutil.which("ccache"):
-        cache = str(ROOT / "build" / "ccache")
-        env.update(OBJCACHE="ccache", CCACHE_DIR=cache, CCACHE_NOHASHDIR="1")
-    command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-q", "--tb=short",
-               *shlex.split(row["test"])]
+        env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+        env.update(OBJCACHE="ccache", CCACHE_NOHASHDIR="1")
+    command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-q", "-s",
+               "--tb=short", *shlex.split(row["test"])]
     start = time.monotonic()
-    with open(work / "test.log", "w") as log:
-        process = subprocess.Popen(command, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            status = None
+    status = run_test(command, env, work / "test.log", timeout)
     outcome["seconds"] = round(time.monotonic() - start)
     text = (work / "test.log").read_text(errors="replace")
     if not keep:
@@ -81,6 +121,7 @@ def run_row(row, timeout, keep):
 
     # Sort the outcome, where a build error or a wall-clock time-out is never a kill
     failed = first_failures(text)
+    assertion = re.search(r"Assertion failed in (\S+?):?\s", text)
     if status is None:
         outcome.update(result="timeout", note=f"stopped after {timeout} s")
     elif status == 0:
@@ -90,22 +131,47 @@ def run_row(row, timeout, keep):
     elif status != 1:
         outcome.update(result="error", note=f"pytest exit status {status}")
     elif failed:
-        more = f" and {len(failed) - 1} more" if len(failed) > 1 else ""
-        outcome.update(result="killed", note=f"failed {failed[0]}{more}")
+        outcome.update(result="killed", note=f"failed {failed[0]}")
+    elif assertion:
+        outcome.update(result="killed", note=f"assertion {assertion.group(1).split('.')[-1]}")
     else:
         outcome.update(result="killed", note="test failed")
     return outcome
 
 
+def prove_row(row, timeout, jobs):
+    """Check a fault with eqy against rtl/, at the default parameters of its module."""
+    work, line = plant(row)
+    if line is None:
+        return {"result": "line gone", "note": "the old text is no longer in the file"}
+    path = ROOT / line.rsplit(":", 1)[0]
+    module = re.search(r"^module\s+(\w+)", path.read_text(), re.M).group(1)
+    file_list = UNITS[row["unit"]]["list"]
+    config = work / f"{row['id']}.eqy"
+    config.write_text(EQY.format(module=module, gold=ROOT / "rtl" / file_list,
+                                 gate=work / "rtl" / file_list))
+    command = ["eqy", "-f", "-j", str(jobs), config.name]
+    start = time.monotonic()
+    status = run_test(command, dict(os.environ, TMPDIR="/tmp"), work / "eqy.log", timeout,
+                      cwd=work)
+    outcome = {"line": line, "seconds": round(time.monotonic() - start)}
+    passed = status == 0 and "DONE (PASS" in (work / "eqy.log").read_text(errors="replace")
+    if passed:
+        outcome.update(result="equivalent", note=f"proved by eqy on {module}")
+    else:
+        outcome.update(result="not proved", note=f"eqy did not prove {module} equivalent")
+    return outcome
+
+
 def expected(row, outcome):
     """Return whether an outcome agrees with the table."""
-    if outcome["result"] == "killed":
+    if outcome["result"] in ("killed", "equivalent"):
         return True
-    return outcome["result"] == "survived" and row["result"].startswith(ACCEPTED_SURVIVORS)
+    return outcome["result"] == "survived" and row["result"].startswith("waived")
 
 
 def report(row, outcome):
-    verdict = "as expected" if expected(row, outcome) else "NOT KILLED"
+    verdict = "as expected" if expected(row, outcome) else "NOT AS EXPECTED"
     note = f", {outcome['note']}" if outcome.get("note") else ""
     seconds = outcome.get("seconds", 0)
     print(f"mutants: {row['id']} {outcome['result']} in {seconds} s, {verdict}{note}", flush=True)
@@ -121,6 +187,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per row in s")
     parser.add_argument("--update", action="store_true", help="write the results into the table")
     parser.add_argument("--keep", action="store_true", help="keep each row's build folder")
+    parser.add_argument("--prove", action="store_true",
+                        help="check the rows with eqy instead of their tests")
     args = parser.parse_args()
 
     # Pick the rows
@@ -145,8 +213,12 @@ def main():
     outcomes = {}
 
     def job(row):
-        print(f"mutants: {row['id']} {row['line']}: running {row['test']}", flush=True)
-        outcomes[row["id"]] = run_row(row, args.timeout, args.keep)
+        if args.prove or row["result"].startswith("equivalent"):
+            print(f"mutants: {row['id']} {row['line']}: proving with eqy", flush=True)
+            outcomes[row["id"]] = prove_row(row, args.timeout, 4)
+        else:
+            print(f"mutants: {row['id']} {row['line']}: running {row['test']}", flush=True)
+            outcomes[row["id"]] = run_row(row, args.timeout, args.keep)
         report(row, outcomes[row["id"]])
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -157,11 +229,14 @@ def main():
     if args.update:
         for row in rows:
             outcome = outcomes.get(row["id"])
-            if outcome and not row["result"].startswith(ACCEPTED_SURVIVORS):
+            if not outcome:
+                continue
+            row["line"] = outcome.get("line", row["line"])
+            if not (row["result"].startswith(ACCEPTED_SURVIVORS) and expected(row, outcome)):
                 row["result"] = outcome["result"]
-                row["line"] = outcome.get("line", row["line"])
-                note = [part.strip() for part in row["note"].split(",")[:2]]
-                row["note"] = ", ".join(note + ([outcome["note"]] if outcome.get("note") else []))
+                row["note"] = row["note"].split(".")[0]
+                if outcome.get("note"):
+                    row["note"] += f". {outcome['note'][0].upper()}{outcome['note'][1:]}"
         write_table(rows, args.table)
         print(f"mutants: results written to {args.table}")
 
@@ -173,7 +248,7 @@ def main():
     seconds = [outcome.get("seconds", 0) for outcome in outcomes.values()]
     print(f"mutants: {sum(seconds)} s of runs, longest {max(seconds)} s")
     if wrong:
-        print(f"mutants: not killed: {', '.join(wrong)}")
+        print(f"mutants: not as expected: {', '.join(wrong)}")
     summary = ", ".join(f"{count} {result}" for result, count in sorted(counts.items()))
     print(f"mutants: {summary}, {len(chosen) - len(wrong)} of {len(chosen)} rows as expected")
     sys.exit(1 if wrong else 0)
