@@ -26,7 +26,7 @@ FOR_EACH_BUILD = index=0; for build in $(BUILDS); do \
 	if [ -f rtl/$$list ]; then list=rtl/$$list; fi; \
 	log=$$top-$$index;
 
-.PHONY: lint elab test model mutants synth
+.PHONY: lint elab test model formal coverage mutants synth
 
 lint:
 	@mkdir -p build/lint
@@ -71,6 +71,42 @@ test:
 model:
 	@if [ ! -f model/run.sh ]; then echo "model: model/run.sh is missing"; exit 1; fi
 	@bash model/run.sh
+
+# Proofs of the common parts, after a lint of their property files as Verilator runs them
+FORMAL_TOOLS := sby yosys-smtbmc bitwuzla verilator slang
+
+formal:
+	@mkdir -p build/formal
+	@for tool in $(FORMAL_TOOLS); do \
+		command -v $$tool > /dev/null || { echo "formal: $$tool is not installed"; exit 1; }; \
+	done
+	@echo "formal: lint of formal/*_props.sv"
+	@verilator --lint-only -Wall lint/verilator.vlt -F dv/unit/common/lint.f formal/*_props.sv \
+		--top-module tb_common_lint > build/formal/lint.log 2>&1 || { cat build/formal/lint.log; exit 1; }
+	@slang -Werror --top tb_common_lint -F dv/unit/common/lint.f formal/*_props.sv -q \
+		> build/formal/slang.log 2>&1 || { cat build/formal/slang.log; exit 1; }
+	@start=$$SECONDS; failed=0; tasks=0; \
+	for file in formal/*.sby; do \
+		name=$$(basename $$file .sby); \
+		echo "formal: $$name"; \
+		(cd formal && sby -f -j 2 --prefix ../build/formal/$$name $$name.sby) \
+			> build/formal/$$name.log 2>&1 || failed=$$((failed + 1)); \
+		grep -E "DONE \(" build/formal/$$name.log | sed -E 's/^SBY +[0-9:]+ +\[(\.\.\/build\/formal\/)?([^]]*)\] /formal: \2: /' || true; \
+		tasks=$$((tasks + $$(grep -cE "DONE \(" build/formal/$$name.log || true))); \
+		grep -qE "DONE \(" build/formal/$$name.log || echo "formal: $$name did not run"; \
+	done; \
+	echo "formal: $$tasks proofs in $$((SECONDS - start)) s, $$failed files failed"; \
+	exit $$((failed != 0))
+
+# Line and branch coverage of the unit and top-level tests, in build/coverage/
+coverage:
+	@mkdir -p build/coverage
+	@status=0; ISZ_COVERAGE=1 python3 -m pytest dv -q -n $(COVERAGE_JOBS) -p no:cacheprovider \
+		> build/coverage/pytest.log 2>&1 || status=$$?; \
+	tail -n 1 build/coverage/pytest.log; \
+	python3 scripts/coverage.py --tests-status $$status
+
+COVERAGE_JOBS ?= 2
 
 # Synthesis builds, each a top module with its file list in syn/ or rtl/
 SYNTH_TOPS ?= isz_transport_c256 isz_transport

@@ -18,5 +18,7 @@ Isonzo-RDMA documentation
      - Faults found in review, their fixes and the tests that cover them
    * - `Protocol models <models.rst>`_
      - The rumur models of the protocol and the context-store pipeline
+   * - `Formal proofs <formal.rst>`_
+     - The proved properties of the common parts
    * - `Synthesis <../syn/README.rst>`_
      - Synthesis and timing results

@@ -18,6 +18,9 @@ from common import runner  # noqa: E402
 HERE = Path(__file__).resolve().parent
 MACRO_MODELS = sorted(str(path) for path in (runner.ROOT / "syn" / "macros").glob("*.sv"))
 
+# Properties proved by make formal, bound into the common parts and checked here as well
+PROPERTIES = sorted(str(path) for path in (runner.ROOT / "formal").glob("*_props.sv"))
+
 # Case name: top, parameters, built with macros, cocotb test
 CASES = {
     "fifo_depth1": ("tb_fifo", {"DEPTH": 1}, False, "fifo_random"),
@@ -531,7 +534,7 @@ async def ram_1r1w_random(dut):
 @pytest.mark.parametrize("case", CASES)
 def test_common(case):
     top, parameters, macros, testcase = CASES[case]
-    sources = runner.read_filelist("common.f")
+    sources = runner.read_filelist("common.f") + PROPERTIES
     if top.startswith("tb_"):
         sources.append(str(HERE / f"{top}.sv"))
     defines = {}
