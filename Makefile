@@ -117,4 +117,6 @@ synth:
 
 # Planted faults of the units listed in dv/mutants/enabled.txt, each run on a copy of rtl/
 mutants:
-	@python3 scripts/mutants_run.py --enabled dv/mutants/enabled.txt
+	@python3 scripts/mutants_run.py --enabled dv/mutants/enabled.txt --jobs $(MUTANT_JOBS) --update
+
+MUTANT_JOBS ?= 4

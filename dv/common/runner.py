@@ -10,7 +10,9 @@ ROOT = Path(__file__).resolve().parents[2]
 
 # Mutant runs point these at a patched copy of rtl/ and at their own build folder
 RTL = Path(os.environ.get("ISZ_RTL_DIR", ROOT / "rtl")).resolve()
-BUILD = Path(os.environ.get("ISZ_BUILD_DIR", ROOT / "build")).resolve()
+COVERAGE = os.environ.get("ISZ_COVERAGE", "0") == "1"
+DEFAULT_BUILD = ROOT / "build" / "coverage" if COVERAGE else ROOT / "build"
+BUILD = Path(os.environ.get("ISZ_BUILD_DIR", DEFAULT_BUILD)).resolve()
 
 WARN_OFF = [
     "-Wno-fatal",
@@ -43,6 +45,14 @@ def run(toplevel, test_module, sources, build_name, parameters=None, testcase=No
     runner = get_runner("verilator")
     build_args = ["--assert", "--timing", "-O2", "--x-assign", "unique", "--x-initial", "unique"]
     build_args += WARN_OFF
+    plusargs = ["+verilator+rand+reset+2"]
+
+    # Count lines and branches, one data file per run for scripts/coverage.py to merge
+    if COVERAGE:
+        build_args += ["--coverage-line", "--coverage-user"]
+        data = build_dir / "coverage" / f"{testcase or 'all'}-{os.getpid()}.dat"
+        data.parent.mkdir(parents=True, exist_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{data}")
     if extra_build_args:
         build_args += list(extra_build_args)
     runner.build(
@@ -67,7 +77,7 @@ def run(toplevel, test_module, sources, build_name, parameters=None, testcase=No
         build_dir=build_dir,
         test_dir=test_dir,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2"],
+        plusargs=plusargs,
         extra_env=env,
         results_xml=results_xml,
     )

@@ -1,0 +1,199 @@
+#!/usr/bin/env python3
+"""Coverage merge and summary"""
+
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+from mutants_draw import ROOT, UNITS
+
+BUILD = ROOT / "build" / "coverage"
+TARGET = 90.0
+
+# Files outside rtl/ that the testbenches compile, and why they are not counted
+EXCLUDED = {
+    "dv/": "testbench tops and harnesses, not part of the design",
+    "syn/macros/": "simulation models of the ASAP7 macros, not part of the design",
+    "formal/": "property checkers bound into the common parts for the proofs",
+}
+
+# Lists whose files a unit owns, first match wins, the rest are top-level glue
+UNIT_ORDER = ["common", "ctx_store", "timer_wheel", "rue", "txn", "rx_proc", "loss", "tx_sched",
+              "regs"]
+
+
+def unit_map():
+    """Return the unit of each RTL file, as a path relative to the repository."""
+    owner = {}
+    for name in UNIT_ORDER:
+        unit = UNITS[name]
+        if "files" in unit:
+            files = [f"rtl/{file}" for file in unit["files"]]
+        else:
+            files = []
+            for line in (ROOT / "rtl" / unit["list"]).read_text().splitlines():
+                line = line.split("//")[0].strip()
+                if not line or line.startswith(("+", "-")):
+                    continue
+                if name != "common" and line.startswith("common/"):
+                    continue
+                files.append(f"rtl/{line}")
+        for file in files:
+            owner.setdefault(file, name)
+    return owner
+
+
+def parse_point(line):
+    """Return the fields and count of one coverage point line, or None."""
+    match = re.match(r"C '(.*)' (\d+)\s*$", line)
+    if not match:
+        return None
+    fields = {}
+    for item in match.group(1).split("\x01"):
+        if "\x02" in item:
+            key, value = item.split("\x02", 1)
+            fields[key] = value
+    return fields, int(match.group(2))
+
+
+def source_lines(fields):
+    """Return the source lines a point stands for."""
+    spans = fields.get("S")
+    if not spans:
+        return [int(fields["l"])]
+    lines = []
+    for span in spans.split(","):
+        first, _, last = span.partition("-")
+        lines += range(int(first), int(last or first) + 1)
+    return lines
+
+
+def relative(path):
+    try:
+        return str(Path(path).resolve().relative_to(ROOT))
+    except ValueError:
+        return path
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--tests-status", type=int, default=0, help="exit status of the test run")
+    parser.add_argument("--build", type=Path, default=BUILD, help="folder of the coverage builds")
+    args = parser.parse_args()
+    build = args.build.resolve()
+
+    # Merge every run's data file
+    runs = sorted(path for path in build.glob("**/coverage/*.dat"))
+    if not runs:
+        print("coverage: no coverage data in build/coverage, so nothing was measured")
+        sys.exit(1)
+    if not shutil.which("verilator_coverage"):
+        print("coverage: verilator_coverage is not installed")
+        sys.exit(1)
+    merged = build / "merged.dat"
+    print(f"coverage: merging {len(runs)} data files")
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, runs)], check=True,
+                   stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"), str(merged)],
+                   check=True, stdout=subprocess.DEVNULL)
+
+    # Sum each point over instances and builds
+    line_hits = defaultdict(int)
+    branch_hits = defaultdict(int)
+    excluded = defaultdict(int)
+    covers = defaultdict(int)
+    unparsed = 0
+    for text in merged.read_text(errors="replace").splitlines():
+        if not text.startswith("C "):
+            continue
+        point = parse_point(text)
+        if point is None:
+            unparsed += 1
+            continue
+        fields, count = point
+        path = relative(fields.get("f", ""))
+        kind = fields.get("t", "")
+        if not path.startswith("rtl/"):
+            prefix = next((p for p in EXCLUDED if path.startswith(p)), path)
+            excluded[prefix] += 1
+            continue
+        if kind not in ("line", "branch"):
+            if kind == "user" or fields.get("page", "").startswith("v_user"):
+                covers[(path, fields.get("l"), fields.get("n"))] += count
+            continue
+        for number in source_lines(fields):
+            line_hits[(path, number)] += count
+        if kind == "branch":
+            branch_hits[(path, fields.get("l"), fields.get("n"), fields.get("o"))] += count
+    if unparsed:
+        print(f"coverage: {unparsed} lines of {merged} could not be read")
+        sys.exit(1)
+
+    # Sum by unit
+    owner = unit_map()
+    totals = defaultdict(lambda: [0, 0, 0, 0])
+    for (path, _), count in line_hits.items():
+        unit = owner.get(path, "transport")
+        totals[unit][0] += count > 0
+        totals[unit][1] += 1
+    for (path, *_), count in branch_hits.items():
+        unit = owner.get(path, "transport")
+        totals[unit][2] += count > 0
+        totals[unit][3] += 1
+    lines_hit = sum(t[0] for t in totals.values())
+    lines_all = sum(t[1] for t in totals.values())
+    branches_hit = sum(t[2] for t in totals.values())
+    branches_all = sum(t[3] for t in totals.values())
+
+    # Report
+    report = [f"{'unit':<12} {'lines':>17} {'branches':>17}"]
+    for unit in sorted(totals, key=lambda u: (UNIT_ORDER + ["transport"]).index(u)):
+        hit, total, bhit, btotal = totals[unit]
+        report.append(f"{unit:<12} {hit:>6}/{total:<6} {percent(hit, total):5.1f}%"
+                      f" {bhit:>6}/{btotal:<6} {percent(bhit, btotal):5.1f}%")
+    report.append(f"{'all':<12} {lines_hit:>6}/{lines_all:<6} {percent(lines_hit, lines_all):5.1f}%"
+                  f" {branches_hit:>6}/{branches_all:<6} {percent(branches_hit, branches_all):5.1f}%")
+    covered = sum(count > 0 for count in covers.values())
+    report.append(f"{'cover':<12} {covered:>6}/{len(covers):<6} cover properties hit")
+    report.append("")
+    report.append("Not counted:")
+    for prefix, reason in EXCLUDED.items():
+        report.append(f"  {prefix:<14} {reason} ({excluded.get(prefix, 0)} points)")
+    others = {p: n for p, n in excluded.items() if p not in EXCLUDED}
+    for path, count in sorted(others.items()):
+        report.append(f"  {path:<14} outside rtl/ ({count} points)")
+    seen = {path for path, _ in line_hits}
+    unseen = [str(path.relative_to(ROOT)) for path in sorted((ROOT / "rtl").glob("**/*.sv"))
+              if str(path.relative_to(ROOT)) not in seen and not path.name.endswith("_pkg.sv")]
+    if unseen:
+        report.append("RTL files with no statement run in any test build (not in the figures):")
+        report += [f"  {path}" for path in unseen]
+    report.append(f"Target: {TARGET:.0f}% of lines and of branches in rtl/")
+    report.append(f"Data: {len(runs)} runs, test status {args.tests_status}")
+    (build / "summary.txt").write_text("\n".join(report) + "\n")
+    for line in report:
+        print(f"coverage: {line}" if line else "coverage:")
+
+    # Decide
+    line_percent = percent(lines_hit, lines_all)
+    branch_percent = percent(branches_hit, branches_all)
+    met = line_percent >= TARGET and branch_percent >= TARGET and not unseen
+    if unseen:
+        print(f"coverage: {len(unseen)} RTL files were not measured")
+    print(f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, target {TARGET:.0f}%,"
+          f" {'met' if met else 'not met'}")
+    if args.tests_status != 0:
+        print(f"coverage: the test run ended with status {args.tests_status}")
+    sys.exit(0 if met and args.tests_status == 0 else 1)
+
+
+if __name__ == "__main__":
+    main()
