@@ -135,7 +135,7 @@ def run_row(row, timeout, keep):
     elif assertion:
         outcome.update(result="killed", note=f"assertion {assertion.group(1).split('.')[-1]}")
     else:
-        outcome.update(result="killed", note="test failed")
+        outcome.update(result="error", note="the test failed without a failed cocotb test or assertion")
     return outcome
 
 
