@@ -7,7 +7,10 @@ Each part has a property module in ``formal/`` that is bound into it with
 the common unit testbenches in ``dv/unit/common``, where Verilator checks
 every property as a concurrent assertion on every cycle of the random tests.
 Yosys reads only a clocked ``assert property`` of one expression, so each
-property is written in that form and is the same text in both tools.
+property is written in that form and is the same text in both tools. The
+testbench cases that run them are the FIFOs of depth 1, 2 and 5, the skid
+buffer, the free lists of 20 and 1,024 entries and the arbiters of 1 and 5
+requesters.
 
 Running the proofs
 ------------------

@@ -48,21 +48,23 @@ SystemVerilog for one clock near 400 MHz on ASAP7.
 The documents in `doc/` give the details: `interface.rst` is the
 specification of everything seen at the ports, `microarchitecture.rst`
 describes the units, `rate_update.rst` the rate arithmetic,
-`design_review.rst` the review findings and their tests, and `models.rst` the
-protocol models.
+`design_review.rst` the review findings and their tests, `models.rst` the
+protocol models and `formal.rst` the proofs of the common parts.
 
 ## Building and testing
 
 The test command, which `.ci/run` calls, is
 
 ```
-make lint elab test
+make -k lint elab test formal mutants
 ```
 
 `.ci/run` installs the Python packages it needs (cocotb 2.1, cocotbext-axi,
 pytest, pytest-xdist) and the system packages that may be missing. Verilator,
-slang and Yosys are expected on the machine. `make model` runs the rumur
-models (outside CI) and `make synth` the Yosys and OpenSTA run on ASAP7
+slang, Yosys, SymbiYosys, eqy and bitwuzla are expected on the machine.
+`make coverage` runs every test again with coverage counting (outside CI,
+because it takes far longer than the other targets), `make model` runs the
+rumur models (outside CI) and `make synth` the Yosys and OpenSTA run on ASAP7
 (outside CI).
 
 | target | what it does |
@@ -72,7 +74,9 @@ models (outside CI) and `make synth` the Yosys and OpenSTA run on ASAP7
 | `test` | unit testbenches in `dv/unit/` and top-level tests in `dv/top/` |
 | `model` | rumur models in `model/` |
 | `synth` | synthesis and timing, results in `syn/README.rst` |
-| `mutants` | planted faults of `dv/mutants/mutants.rst` against their tests |
+| `formal` | SymbiYosys proofs of the common parts, properties in `formal/`, results in `doc/formal.rst` |
+| `coverage` | line and branch coverage of every test, summary in `build/coverage/summary.txt` |
+| `mutants` | planted faults of `dv/mutants/mutants.rst` for the units in `dv/mutants/enabled.txt`, four at a time, results written into the table |
 
 The 256-connection build used for layout is `syn/isz_transport_c256.sv`,
 which sets `CFG` to `isz_pkg::CFG_C256`. Everything else is the same
