@@ -101,6 +101,7 @@ formal:
 # Line and branch coverage of the unit and top-level tests, in build/coverage/
 coverage:
 	@mkdir -p build/coverage
+	@find build/coverage -mindepth 2 -type d -name coverage -prune -exec rm -rf {} +
 	@status=0; ISZ_COVERAGE=1 python3 -m pytest dv -q -n $(COVERAGE_JOBS) -p no:cacheprovider \
 		> build/coverage/pytest.log 2>&1 || status=$$?; \
 	tail -n 1 build/coverage/pytest.log; \

@@ -21,6 +21,12 @@ EXCLUDED = {
     "formal/": "property checkers bound into the common parts for the proofs",
 }
 
+# RTL files left out of the figures, each reported on its own line
+EXCLUDED_FILES = {
+    "rtl/isz_rue_recip_rom.sv": "generated reciprocal table with one case line per entry, so its "
+                                "lines count table entries read, not logic run",
+}
+
 # Lists whose files a unit owns, first match wins, the rest are top-level glue
 UNIT_ORDER = ["common", "ctx_store", "timer_wheel", "rue", "txn", "rx_proc", "loss", "tx_sched",
               "regs"]
@@ -100,16 +106,18 @@ def main():
         sys.exit(1)
     merged = build / "merged.dat"
     print(f"coverage: merging {len(runs)} data files")
-    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, runs)], check=True,
-                   stdout=subprocess.DEVNULL)
-    subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"), str(merged)],
-                   check=True, stdout=subprocess.DEVNULL)
+    for command in (["verilator_coverage", "--write", str(merged), *map(str, runs)],
+                    ["verilator_coverage", "--annotate", str(build / "annotated"), str(merged)]):
+        if subprocess.run(command, stdout=subprocess.DEVNULL).returncode != 0:
+            print(f"coverage: {command[1]} of verilator_coverage failed")
+            sys.exit(1)
 
     # Sum each point over instances and builds
     line_hits = defaultdict(int)
     branch_hits = defaultdict(int)
     excluded = defaultdict(int)
     covers = defaultdict(int)
+    excluded_lines = defaultdict(int)
     unparsed = 0
     for text in merged.read_text(errors="replace").splitlines():
         if not text.startswith("C "):
@@ -124,6 +132,10 @@ def main():
         if not path.startswith("rtl/"):
             prefix = next((p for p in EXCLUDED if path.startswith(p)), path)
             excluded[prefix] += 1
+            continue
+        if path in EXCLUDED_FILES and kind in ("line", "branch"):
+            for number in source_lines(fields):
+                excluded_lines[(path, number)] += count
             continue
         if kind not in ("line", "branch"):
             if kind == "user" or fields.get("page", "").startswith("v_user"):
@@ -167,10 +179,13 @@ def main():
     report.append("Not counted:")
     for prefix, reason in EXCLUDED.items():
         report.append(f"  {prefix:<14} {reason} ({excluded.get(prefix, 0)} points)")
+    for path, reason in EXCLUDED_FILES.items():
+        counts = [count for (file, _), count in excluded_lines.items() if file == path]
+        report.append(f"  {path}: {reason} ({sum(c > 0 for c in counts)} of {len(counts)} lines run)")
     others = {p: n for p, n in excluded.items() if p not in EXCLUDED}
     for path, count in sorted(others.items()):
         report.append(f"  {path:<14} outside rtl/ ({count} points)")
-    seen = {path for path, _ in line_hits}
+    seen = {path for path, _ in line_hits} | {path for path, _ in excluded_lines}
     unseen = [str(path.relative_to(ROOT)) for path in sorted((ROOT / "rtl").glob("**/*.sv"))
               if str(path.relative_to(ROOT)) not in seen and not path.name.endswith("_pkg.sv")]
     if unseen:

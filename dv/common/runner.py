@@ -50,7 +50,8 @@ def run(toplevel, test_module, sources, build_name, parameters=None, testcase=No
     # Count lines and branches, one data file per run for scripts/coverage.py to merge
     if COVERAGE:
         build_args += ["--coverage-line", "--coverage-user"]
-        data = build_dir / "coverage" / f"{testcase or 'all'}-{os.getpid()}.dat"
+        cases = testcase if isinstance(testcase, str) else "+".join(testcase or ["all"])
+        data = build_dir / "coverage" / f"{cases}-{os.getpid()}.dat"
         data.parent.mkdir(parents=True, exist_ok=True)
         plusargs.append(f"+verilator+coverage+file+{data}")
     if extra_build_args:

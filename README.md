@@ -92,6 +92,9 @@ configuration struct.
 | Context store throughput under thrash, per slice | | 0.74 to 0.77 acquires per cycle | `make test` (dv/unit/ctx_store) |
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 166 s | `make model` |
 | Context-store pipeline model, 1 slice, 2 lines, 3 ports | no error, bounded grant | 23,860,188 states, 187 s, every grant within 16 cycles | `make model` |
+| Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs, 37 s | `make formal` |
+| Mutant rows of common, rue, loss and tx_sched | every row killed or proved equivalent | 10 killed, 1 equivalent, 219 s with 4 jobs | `make mutants` |
+| Line and branch coverage of the RTL | 90 % each | 97.6 % of lines (4,172 of 4,273), 97.4 % of branches (1,471 of 1,510), 39 min with 2 workers | `make coverage` |
 
 What each model leaves out is listed in `doc/models.rst`. The protocol model
 has one initiator and one target on one connection, a fault budget of two
@@ -122,4 +125,6 @@ Each line is a feature not yet built, a failing test or a missed target.
 | timer wheel | More than about 2,000 timers in one level-1 slot fire late. `isz_timer_wheel.sv` is 904 lines and not split. |
 | reset | Reset in mid-traffic and a run from random initial state are not yet tested at the top level. |
 | review cases | The second review's cases are built into the RTL (attempt numbers, PSN map, pull credits, retry receipt, order-wait NACK), but only the PSN map has a directed test (`dv/unit/rx_proc`, retry and resync lookup). The duplicate-RNR-NACK, pull-flood, slow-ULP and loss-behind-RNR tests are not yet written. The 3-bit attempt number wraps after eight RNR answers to one push, so a late NACK of attempt n can match attempt n + 8. |
-| sign-off | `coverage`, `formal` and `mutants` are not yet in CI. The mutant table is drawn and committed, and its rows have not all run. |
+| formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (10 k-induction proofs, see `doc/formal.rst`). The RAM wrappers, the reset synchronizer and every unit outside `rtl/common` have no proof, so the context store's lock ownership (at most one holder per connection) is not proved. |
+| coverage | `make coverage` runs outside CI, because it took 39 minutes with 2 workers. Its line figure counts Verilator's line points, which cover statements in `always` blocks and functions and case items, so continuous assignments are counted only through the ternaries they contain, and toggle and expression coverage are not measured. The generated reciprocal table `isz_rue_recip_rom.sv` is left out of the figures, because each of its 4,098 lines is a table entry (3,566 were read). The common parts reach only 71.7 % of lines, because their constant functions run at elaboration and never in simulation. Every test, the 4 known-issue tests among them, adds to the figures, and the figures of ctx_store, timer_wheel, rx_proc and txn will change with their rewrite. No test plan with cover points is written yet. The RTL has one cover property, in the receive processor, and it is hit. |
+| mutants | `make mutants` runs the 11 rows of common, rue, loss and tx_sched: 10 killed and M10 proved equivalent by eqy. The 17 rows of ctx_store, timer_wheel, rx_proc and txn were not run again while that RTL is rewritten and keep their last results, and the 2 register rows (M02, M11) have not run, because the top-level tests they need do not all pass. |
