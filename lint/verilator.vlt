@@ -13,3 +13,6 @@ lint_off -rule UNUSEDPARAM -file "*isz_rue_pkg.sv"
 // The synchronizer chain is the reset of everything downstream and is itself reset
 // asynchronously, which Verilator reports as a mixed use
 lint_off -rule SYNCASYNCNET -file "*isz_rst_sync.sv"
+
+// The macro threshold of the RAM wrapper is read only when the ASAP7 macros are selected
+lint_off -rule UNUSEDPARAM -file "*isz_ram_1r1w.sv" -match "*MACRO_MIN_BITS*"

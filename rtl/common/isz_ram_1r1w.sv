@@ -3,6 +3,7 @@
 module isz_ram_1r1w #(
     parameter  int DEPTH  = 64,
     parameter  int WIDTH  = 32,
+    parameter  int MACRO_MIN_BITS = 4096,
     localparam int ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -15,7 +16,7 @@ module isz_ram_1r1w #(
 );
 
 `ifdef ISZ_ASAP7_MACROS
-  localparam bit USE_MACROS = DEPTH * WIDTH > 4096;
+  localparam bit USE_MACROS = DEPTH * WIDTH > MACRO_MIN_BITS;
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
