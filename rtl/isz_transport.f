@@ -42,6 +42,9 @@ isz_tx_decide.sv
 isz_tx_build.sv
 isz_tx_out.sv
 isz_tx_sched.sv
+isz_timer_wheel_update.sv
+isz_timer_wheel_cascade.sv
+isz_timer_wheel_fire.sv
 isz_timer_wheel.sv
 isz_rue_recip_rom.sv
 isz_rue_div.sv
