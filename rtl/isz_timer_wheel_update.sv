@@ -66,7 +66,10 @@ module isz_timer_wheel_update #(
   localparam int BLOCK_W = TICK_W - BLOCK_SHIFT;
   localparam int LABEL_W = $bits(label_t);
   localparam int PLACE_DEPTH = 4;
-  localparam int MACRO_MIN_BITS = 1024;
+
+  // An arm waits at most this many granted cascade steps, so an accepted
+  // arm lands within a few cycles even while a large cascade is behind
+  localparam int ARM_WAIT_MAX = 8;
 
   typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [L0_W-1:0] slot0_t;
@@ -199,6 +202,7 @@ module isz_timer_wheel_update #(
   tick_t        cursor_lag;
   logic         cursor_due;
   logic         block_end;
+  label_t       walk_lag;
 
   stage1_t      s1;
   stage2_t      s2;
@@ -269,6 +273,8 @@ module isz_timer_wheel_update #(
   logic         grant_place;
   logic         grant_arm;
   logic         grant_cascade;
+  logic [$clog2(ARM_WAIT_MAX+1)-1:0] arm_wait;
+  logic         arm_starved;
 
   // Whether a timer is held by an operation that has not landed yet
   function automatic logic held(index_t index);
@@ -280,89 +286,38 @@ module isz_timer_wheel_update #(
     return found;
   endfunction
 
-  // Timer RAMs
-  isz_ram_1r1w #(
-      .DEPTH         (TIMERS),
-      .WIDTH         ($bits(entry_t)),
-      .MACRO_MIN_BITS(MACRO_MIN_BITS)
-  ) u_state_ram (
-      .clk  (clk),
-      .re   (read_enable),
-      .raddr(issue.index),
-      .rdata(state_rdata),
-      .we   (state_write.enable),
-      .waddr(state_write.address),
-      .wdata(state_write.data)
-  );
-
-  isz_ram_1r1w #(
-      .DEPTH         (TIMERS),
-      .WIDTH         ($bits(link_t)),
-      .MACRO_MIN_BITS(MACRO_MIN_BITS)
-  ) u_next_ram (
-      .clk  (clk),
-      .re   (read_enable),
-      .raddr(issue.index),
-      .rdata(next_rdata),
-      .we   (next_write.enable),
-      .waddr(next_write.address),
-      .wdata(next_write.data)
-  );
-
-  isz_ram_1r1w #(
-      .DEPTH         (TIMERS),
-      .WIDTH         ($bits(index_t)),
-      .MACRO_MIN_BITS(MACRO_MIN_BITS)
-  ) u_prev_ram (
-      .clk  (clk),
-      .re   (read_enable),
-      .raddr(issue.index),
-      .rdata(prev_rdata),
-      .we   (prev_write.enable),
-      .waddr(prev_write.address),
-      .wdata(prev_write.data)
-  );
-
-  isz_ram_1r1w #(
-      .DEPTH         (TIMERS),
-      .WIDTH         (1),
-      .MACRO_MIN_BITS(MACRO_MIN_BITS)
-  ) u_mark_ram (
-      .clk  (clk),
-      .re   (read_enable),
-      .raddr(issue.index),
-      .rdata(mark_rdata),
-      .we   (mark_write.enable),
-      .waddr(mark_write.address),
-      .wdata(mark_write.data)
-  );
-
-  isz_ram_1r1w #(
-      .DEPTH         (L0_SLOTS),
-      .WIDTH         ($bits(link_t)),
-      .MACRO_MIN_BITS(MACRO_MIN_BITS)
-  ) u_head0_ram (
-      .clk  (clk),
-      .re   (head0_read),
-      .raddr(head0_slot),
-      .rdata(head0_rdata),
-      .we   (head0_write.enable),
-      .waddr(head0_write.address),
-      .wdata(head0_write.data)
-  );
-
-  isz_ram_1r1w #(
-      .DEPTH         (L1_SLOTS),
-      .WIDTH         ($bits(link_t)),
-      .MACRO_MIN_BITS(MACRO_MIN_BITS)
-  ) u_head1_ram (
-      .clk  (clk),
-      .re   (head1_read),
-      .raddr(head1_slot),
-      .rdata(head1_rdata),
-      .we   (head1_write.enable),
-      .waddr(head1_write.address),
-      .wdata(head1_write.data)
+  // Timer and slot-head RAMs
+  isz_timer_wheel_store #(
+      .CFG          (CFG),
+      .index_t      (index_t),
+      .link_t       (link_t),
+      .entry_t      (entry_t),
+      .link_write_t (link_write_t),
+      .mark_write_t (mark_write_t),
+      .entry_write_t(entry_write_t),
+      .prev_write_t (prev_write_t),
+      .head0_write_t(head0_write_t),
+      .head1_write_t(head1_write_t)
+  ) u_store (
+      .clk        (clk),
+      .read_enable(read_enable),
+      .read_index (issue.index),
+      .head0_read (head0_read),
+      .head0_slot (head0_slot),
+      .head1_read (head1_read),
+      .head1_slot (head1_slot),
+      .state_write(state_write),
+      .next_write (next_write),
+      .prev_write (prev_write),
+      .mark_write (mark_write),
+      .head0_write(head0_write),
+      .head1_write(head1_write),
+      .state_rdata(state_rdata),
+      .next_rdata (next_rdata),
+      .prev_rdata (prev_rdata),
+      .mark_rdata (mark_rdata),
+      .head0_rdata(head0_rdata),
+      .head1_rdata(head1_rdata)
   );
 
   // Keep last cycle's writes for forwarding
@@ -651,7 +606,11 @@ module isz_timer_wheel_update #(
       32'(s1.valid && (s1.op == OP_ARM || s1.op == OP_CASCADE)) +
       32'(s2.valid && (s2.op == OP_ARM || s2.op == OP_CASCADE)) < PLACE_DEPTH;
 
+  // Keep the cursor within half a level of the walk, so level-0 offsets stay in range
+  assign walk_lag = LABEL_W'(cursor[L0_W:0]) - floor_label;
+
   assign detach_request = !initializing && cursor_due && list_room &&
+      32'(walk_lag[L0_W:0]) < L0_SLOTS / 2 &&
       !(s1.valid && s1.op == OP_DETACH) && !(s2.valid && s2.op == OP_DETACH) &&
       (!block_end || (cascade_done && !s1_cascade && !s2_cascade));
   assign walk_place_request = walk_place_valid && !held(walk_place_index);
@@ -671,7 +630,7 @@ module isz_timer_wheel_update #(
     grant_place      = !grant_detach && !grant_walk_place && place_request;
     low              = !grant_detach && !grant_walk_place && !grant_place;
     cascade_wants    = cascade_request || cascade_head_request;
-    grant_cascade    = low && cascade_wants && (!arm_request || cascade_first);
+    grant_cascade    = low && cascade_wants && (!arm_request || (cascade_first && !arm_starved));
     grant_arm        = low && arm_request && !grant_cascade;
     cascade_arm_waiting = arm_request && cascade_wants && (grant_arm || grant_cascade);
   end
@@ -719,6 +678,19 @@ module isz_timer_wheel_update #(
       s1 <= '0;
     end else begin
       s1 <= issue;
+    end
+  end
+
+  // Count the cascade steps that an arm has waited behind
+  assign arm_starved = 32'(arm_wait) >= ARM_WAIT_MAX;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_wait <= '0;
+    end else if (grant_arm || !arm_valid) begin
+      arm_wait <= '0;
+    end else if (grant_cascade && arm_request && !arm_starved) begin
+      arm_wait <= arm_wait + 1'b1;
     end
   end
 

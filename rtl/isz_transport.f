@@ -42,6 +42,7 @@ isz_tx_decide.sv
 isz_tx_build.sv
 isz_tx_out.sv
 isz_tx_sched.sv
+isz_timer_wheel_store.sv
 isz_timer_wheel_update.sv
 isz_timer_wheel_cascade.sv
 isz_timer_wheel_fire.sv
