@@ -26,6 +26,9 @@ CLEAN_WINDOW_NS = 1000
 GUARD_NS = 400
 # Start close below a 2^40 ns boundary so the run crosses it.
 WRAP_MARGIN_NS = 30_000
+# Load that the specification says the wheel sustains within the lateness limit
+LIMIT_PER_SLOT = 12
+LIMIT_PER_BLOCK = 2560
 
 CASES = {
     "small": {
@@ -52,7 +55,7 @@ CASES = {
     },
     "full": {
         "params": {"CONNS": 2048, "L0_SLOTS": 512, "L1_SLOTS": 256},
-        "tests": ["wheel_random"],
+        "tests": ["wheel_random", "wheel_load_limit"],
         "seed": 5,
         "first_arms": 8192,
         "first_window": (30_000, 150_000),
@@ -71,6 +74,9 @@ CASES = {
         "fresh_rate": 0.0,
         "backpressure_every": 20_000,
         "backpressure_cycles": (20, 200),
+        "limit_slot": LIMIT_PER_SLOT,
+        "limit_block": LIMIT_PER_BLOCK,
+        "limit_churn": 0.25,
     },
 }
 
@@ -175,7 +181,7 @@ class WheelBench:
             return
         late = now - deadline
         if late < 0:
-            self.errors.append(f"timer {timer} fired {-late} ns early")
+            self.errors.append(f"timer {timer} fired {-late} ns early at {now}: {self.history.get(timer)}")
         self.fires += 1
         self.worst_any = max(self.worst_any, late)
         if self.last_backpressure_ns < deadline - CLEAN_WINDOW_NS:
@@ -447,6 +453,77 @@ async def wheel_reset(dut):
     await bench.drain()
     cocotb.log.info("%d fires after reset, worst lateness %d ns", bench.fires, bench.worst_clean)
     assert not bench.errors, "\n".join(bench.errors[:20])
+
+
+@cocotb.test()
+async def wheel_load_limit(dut):
+    """Arm every timer with two level-1 slots at the stated load and check the worst lateness."""
+    config = case()
+    bench = WheelBench(dut, config, random.Random(config["seed"] + 3))
+    bench.config = dict(config, backpressure_every=10**15)
+    await bench.start()
+    await bench.wait_init()
+    log = cocotb.log
+    per_slot = config["limit_slot"]
+    per_block = config["limit_block"]
+    block_ns = bench.block_ns
+    slots_per_block = block_ns // SLOT_NS
+    first_block = bench.now() // block_ns + 5
+    order = list(range(bench.timers))
+    bench.rng.shuffle(order)
+
+    # Fill two adjacent level-1 slots from their first level-0 slot on, each
+    # level-0 slot to its limit, with every deadline at the start of its slot
+    requests = []
+    for block in (first_block, first_block + 1):
+        for position in range(per_block):
+            slot = position // per_slot
+            requests.append((order.pop(), block * block_ns + slot * SLOT_NS))
+
+    # Spread the rest over the next four level-1 slots, within the same limits
+    counts = {}
+    spread_start = (first_block + 2) * block_ns
+    while order:
+        slot = bench.rng.randrange(4 * slots_per_block)
+        if counts.get(slot, 0) < per_slot:
+            counts[slot] = counts.get(slot, 0) + 1
+            offset = bench.rng.randrange(SLOT_NS)
+            requests.append((order.pop(), spread_start + slot * SLOT_NS + offset))
+    spread = [timer for timer, deadline in requests if deadline >= spread_start]
+    log.info("arming %d timers: %d in each of the level-1 slots of blocks %d and %d at %d per "
+             "level-0 slot, the rest over the next four", len(requests), per_block, first_block,
+             first_block + 1, per_slot)
+    bench.rng.shuffle(requests)
+    for timer, deadline in requests:
+        await bench.arm((timer, 0, deadline))
+    cascade_ns = (first_block - 1) * block_ns
+    log.info("armed %d at t=%d us, %d ns before the first cascade starts", len(bench.armed),
+             (bench.now() - bench.time_start) // 1000, cascade_ns - bench.now())
+    assert len(bench.armed) == bench.timers
+    assert bench.now() < cascade_ns - SLOT_NS, "arming ran into the first cascade"
+
+    # Re-arm spread timers into sparse far slots while both slots cascade and fire
+    far_start = (first_block + 8) * block_ns
+    end_ns = (first_block + 2) * block_ns + 2_000
+    report_ns = bench.now() + 10_000
+    while bench.now() < end_ns and len(bench.errors) < 20:
+        offer = None
+        if bench.rng.random() < config["limit_churn"]:
+            timer = spread[bench.rng.randrange(len(spread))]
+            if bench.armed.get(timer, 0) > bench.now() + GUARD_NS:
+                offer = (timer, 0, far_start + bench.rng.randrange(16 * block_ns))
+        await bench.step(offer)
+        if bench.now() >= report_ns:
+            report_ns += 10_000
+            log.info("t=%d us: %d armed, %d fired, %d re-armed, worst lateness %d ns",
+                     (bench.now() - bench.time_start) // 1000, len(bench.armed), bench.fires,
+                     bench.rearms, bench.worst_any)
+    await bench.drain()
+    log.info("%d fires, %d re-arms while loaded, worst lateness %d ns (limit %d ns) at %d per "
+             "level-0 slot and %d per level-1 slot", bench.fires, bench.rearms, bench.worst_any,
+             LATE_LIMIT_NS, per_slot, per_block)
+    assert not bench.errors, "\n".join(bench.errors[:20])
+    assert bench.worst_any <= LATE_LIMIT_NS
 
 
 def test_timer_wheel():
