@@ -33,7 +33,7 @@ LIMIT_PER_BLOCK = 2560
 CASES = {
     "small": {
         "params": {"CONNS": 64, "L0_SLOTS": 64, "L1_SLOTS": 16},
-        "tests": ["wheel_random", "wheel_cascade_race", "wheel_reset"],
+        "tests": ["wheel_random", "wheel_cascade_race", "wheel_reset", "wheel_walk_race"],
         "seed": 11,
         "first_arms": 256,
         "first_window": (300, 40_000),
@@ -524,6 +524,94 @@ async def wheel_load_limit(dut):
              LATE_LIMIT_NS, per_slot, per_block)
     assert not bench.errors, "\n".join(bench.errors[:20])
     assert bench.worst_any <= LATE_LIMIT_NS
+
+
+class RaceBench(WheelBench):
+    """Logs every accepted request and fire per timer, to be judged at the end."""
+
+    def __init__(self, dut, config, rng):
+        super().__init__(dut, config, rng)
+        self.events = {}
+
+    def take_fire(self, timer, now):
+        self.fires += 1
+        self.events.setdefault(timer, []).append(("fire", now, None))
+
+    def apply_arm(self, request):
+        timer, cancel, deadline = request
+        self.events.setdefault(timer, []).append(("cancel" if cancel else "arm", self.now(), deadline))
+
+    def judge(self, window_ns):
+        """Match each timer's fires to the requests accepted before them."""
+        worst = 0
+        for timer, events in self.events.items():
+            requests = []
+            fired_for = set()
+            for position, (kind, when, deadline) in enumerate(events):
+                if kind != "fire":
+                    requests.append((kind, when, deadline))
+                    continue
+                latest = len(requests) - 1
+
+                def due(index, when=when):
+                    return (index >= 0 and requests[index][0] == "arm" and index not in fired_for
+                            and when >= requests[index][2])
+
+                # A fire soon after a request may still belong to the request before it. It does
+                # when a later fire, before the next request, can serve the latest.
+                later = []
+                for kind_after, when_after, _ in events[position + 1:]:
+                    if kind_after != "fire":
+                        break
+                    later.append(when_after)
+                stale = (latest >= 1 and when - requests[latest][1] <= window_ns and due(latest - 1)
+                         and (not due(latest) or any(due(latest, after) for after in later)))
+                chosen = latest - 1 if stale else latest
+                if not due(chosen):
+                    self.errors.append(f"timer {timer} fired at {when} with no due arm: {events}")
+                    continue
+                fired_for.add(chosen)
+                # An arm for a past deadline counts from its acceptance
+                worst = max(worst, when - max(requests[chosen][1], requests[chosen][2]))
+            if requests and requests[-1][0] == "arm" and len(requests) - 1 not in fired_for:
+                self.errors.append(f"timer {timer} never fired for its last arm: {events}")
+        return worst
+
+
+@cocotb.test()
+async def wheel_walk_race(dut):
+    """Re-arm and cancel the timers of a level-0 slot while the fire walk takes them."""
+    config = case()
+    bench = RaceBench(dut, config, random.Random(config["seed"] + 4))
+    bench.config = dict(config, backpressure_every=10**15)
+    await bench.start()
+    await bench.wait_init()
+    count = min(bench.timers, 24)
+    for rounds in range(30):
+        # Fill one level-0 slot
+        tick = bench.now() // SLOT_NS + 24
+        members = bench.rng.sample(range(bench.timers), count)
+        for timer in members:
+            await bench.arm((timer, 0, tick * SLOT_NS + bench.rng.randrange(SLOT_NS)))
+
+        # Change each timer around the moment the slot is walked
+        start = (tick + 1) * SLOT_NS + bench.rng.randint(-25, 25)
+        while bench.now() < start:
+            await bench.step()
+        bench.rng.shuffle(members)
+        for timer in members:
+            if bench.rng.random() < 0.2:
+                await bench.arm((timer, 1, 0))
+            else:
+                await bench.arm((timer, 0, bench.now() + bench.rng.randint(-100, 1_500)))
+        for _ in range(800):
+            await bench.step()
+    worst = bench.judge(window_ns=50)
+    for error in bench.errors[:20]:
+        cocotb.log.error("%s", error)
+    cocotb.log.info("%d fires, worst lateness %d ns", bench.fires, worst)
+    assert not bench.errors, "\n".join(bench.errors[:20])
+    assert worst <= LATE_LIMIT_NS
 
 
 def test_timer_wheel():
