@@ -116,10 +116,13 @@ Review of the architecture
        timers by about 3.4 µs.
      - High
      - Level 0 has 512 slots. Cascades run in the background during the
-       8.192 µs before their range, below level-0 fires, and the timer
-       links and state are in separate RAMs for one step per cycle.
-     - dv/unit/timer_wheel, default size with 1,466 timers in one level-1
-       slot (worst lateness 83 ns)
+       8.192 µs before their range, and the timer links and state are in
+       separate RAMs for one step per cycle. The fire walk reads its own
+       copies of the links and state, so it runs in parallel with the
+       cascade.
+     - dv/unit/timer_wheel ``wheel_load_limit``, 8,192 armed with two
+       adjacent level-1 slots of 2,560 timers at 12 per 32 ns slot (worst
+       lateness 79 ns)
    * - 12
      - A context is at least 1,206 bits, and 32 cache lines in flops need
        about 90,000 cells, which does not fit the layout at 256 connections.

@@ -1835,10 +1835,16 @@ Tests measure these figures against the limits given.
    * - Sustained events with all connections active under random traffic,
        over 200,000 cycles
      - One transmit and one receive event every 4 cycles
-   * - Timer lateness with 8,192 timers armed
+   * - Timer lateness with 8,192 timers armed, at most 12 deadlines in any
+       aligned 32 ns interval and at most 2,560 in any aligned 8.192 µs
+       interval, with re-arms offered at one per 4 cycles on average
      - 0 to 128 ns after the deadline
    * - Departure after the pacing time at 90 % load
      - 99 % within 64 ns, none early
    * - Cycles from an ACK on ``rx_tdata`` to a transmit decision that uses
        the new window or congestion window
      - 40
+
+The timer figure is the load that the timer wheel sustains. Above it a timer
+still never fires before its deadline, but it can fire more than 128 ns
+after it.

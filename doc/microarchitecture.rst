@@ -312,3 +312,128 @@ Teardown and reclaim walk (``isz_txn``)
    itself. Once the lists are empty, the walk cancels the four timers, clears
    the lists and flags in SND, RCV and TXN, and sets IDLE after a teardown or
    ERROR after a reclaim.
+
+Timer wheel
+-----------
+
+``isz_timer_wheel`` keeps the four timers of every connection on a wheel of
+two levels. Level 0 has 512 slots of 32 ns, which cover the current and the
+next block of 8.192 µs, and level 1 has 256 slots of one block each. Every
+timer is at most once in the wheel, on a doubly linked slot list. Two
+pipelines work on the wheel at the same time, each on its own RAM read
+ports: the update pipeline takes arms, cancels and cascade steps, and the
+fire walk takes the level-0 slots that have passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Work
+   * - ``isz_timer_wheel``
+     - Arm skid buffer, init sweep, port checks
+   * - ``isz_timer_wheel_update``
+     - Arms, cancels, placements, slot detaches and cascade steps in two
+       stages. It makes every write to the timer RAMs and slot heads.
+   * - ``isz_timer_wheel_store``
+     - RAMs read by the update pipeline
+   * - ``isz_timer_wheel_cascade``
+     - Pointer, pace and priority of the cascade walk
+   * - ``isz_timer_wheel_fire``
+     - Walk of the detached level-0 lists, fire FIFO
+
+Every RAM is an ``isz_ram_1r1w``, and every one above 1,024 bits is mapped
+to macros. The sizes are those of the default configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 46 20
+
+   * - RAM
+     - Size
+     - Contents
+     - Read by
+   * - state
+     - 8,192 x 49
+     - Armed, linked, toggle, level, slot label, deadline in 32 ns ticks
+     - update
+   * - next, prev
+     - 8,192 x 14, 8,192 x 13
+     - List links
+     - update
+   * - mark
+     - 8,192 x 1
+     - Toggle of the timer when the fire walk took it out of its list
+     - update
+   * - view
+     - 8,192 x 3
+     - Armed, toggle and due, the fire walk's copy of the state
+     - fire walk
+   * - walk next
+     - 8,192 x 14
+     - The fire walk's copy of the next links
+     - fire walk
+   * - level-0 and level-1 heads
+     - 512 x 14, 256 x 14
+     - Slot list heads
+     - update
+
+Only the fire walk writes the mark RAM, and the update pipeline writes all
+the others, both copies of a field in the same cycle.
+
+Update pipeline
+   Stage 1 reads the timer and decides, and stage 2 reads the slot head and
+   writes. Each cycle one operation is issued, in this order: a detach of
+   the level-0 slot under the cursor, a timer handed back by the fire walk,
+   a placement queued by the pipeline itself, then arms and cascade steps in
+   turn. An operation on the timer in stage 1 waits one cycle, and stage 1
+   and stage 2 take the writes of the previous cycle by forwarding. An arm
+   that moves a linked timer to an earlier slot unlinks it and queues its
+   placement. Any other arm of a linked timer only rewrites its deadline,
+   and the timer is placed again when its slot is reached.
+
+Fire walk
+   Once a level-0 slot has fully passed, the update pipeline detaches its
+   list and hands the head to a list FIFO of four entries. The walk follows
+   the list one timer per cycle through its own copies of the links and the
+   state, and goes straight on into the next list. A timer that is not
+   armed is dropped, a due one is fired, and one whose deadline was moved
+   later goes back to the update pipeline for placement. The due bit is set
+   when a timer is inserted into level 0. When an arm leaves a linked timer
+   in place, due is set only if the new deadline is past or in the same
+   slot.
+
+Taking a timer out of its list
+   The walk cannot write the state RAM, so it writes the timer's toggle
+   into the mark RAM instead. The update pipeline counts a timer as linked
+   only when ``linked`` is set and its toggle differs from its mark, and an
+   insert sets the toggle to the inverse of the mark.
+
+Hazards between the pipelines
+   The two pipelines never hold the same timer. The walk does not issue a
+   timer that is in stage 1 or 2 of the update pipeline, and the update
+   pipeline does not issue a timer that the walk issues in the same cycle
+   or holds in its own two stages. Neither pipeline therefore needs the
+   other's writes forwarded. The level-0 offsets that decide whether an arm
+   moves a timer earlier count from the slot of the oldest list that the
+   walk has not finished, so a timer in a detached list is only rewritten.
+   The cursor stays less than 256 slots ahead of that list.
+
+Cascade
+   When the cursor enters a block, the cascade of the level-1 slot two
+   blocks ahead starts, so it has the whole block before its range begins.
+   It follows the list one step per cycle from a speculative pointer, and
+   restarts from the true head when a step finds that its timer is no
+   longer at the head. It takes turns with arms, but goes first while it is
+   behind a pace of 7 steps in 8 cycles or in the last quarter of the
+   block. An arm never waits behind more than 8 cascade steps, so an
+   accepted arm lands within a few cycles. The cursor does not enter a
+   block before the cascade into it has ended.
+
+A slot is walked only once it has fully passed, so a timer never fires early
+and up to 32 ns of its lateness comes from the slot. From the end of the
+slot to the first fire takes 7 cycles, and each further timer of a busy walk
+adds one cycle.
+The load under which every fire stays within the limit is given in the
+interface specification under Performance, and the testbench
+``dv/unit/timer_wheel`` runs the wheel at that load.
