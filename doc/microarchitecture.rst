@@ -342,7 +342,7 @@ fire walk takes the level-0 slots that have passed.
    * - ``isz_timer_wheel_fire``
      - Walk of the detached level-0 lists, fire FIFO
 
-Every RAM is an ``isz_ram_1r1w``, and every one above 1,024 bits is mapped
+Every RAM is an ``isz_ram_1r1w``, and every one of 1,024 bits or more is mapped
 to macros. The sizes are those of the default configuration.
 
 .. list-table::
@@ -379,7 +379,9 @@ to macros. The sizes are those of the default configuration.
      - update
 
 Only the fire walk writes the mark RAM, and the update pipeline writes all
-the others, both copies of a field in the same cycle.
+the others. The fire walk's copies are written one cycle after the update
+pipeline's own, from registers, so the wide write nets of the two copies
+have separate drivers.
 
 Update pipeline
    Stage 1 reads the timer and decides, and stage 2 reads the slot head and
@@ -411,10 +413,10 @@ Taking a timer out of its list
 
 Hazards between the pipelines
    The two pipelines never hold the same timer. The walk does not issue a
-   timer that is in stage 1 or 2 of the update pipeline, and the update
-   pipeline does not issue a timer that the walk issues in the same cycle
-   or holds in its own two stages. Neither pipeline therefore needs the
-   other's writes forwarded. The level-0 offsets that decide whether an arm
+   timer that is in stage 1 or 2 of the update pipeline or whose copy is
+   still being written, and the update pipeline does not issue a timer that
+   the walk issues in the same cycle or holds in its own two stages.
+   Neither pipeline therefore needs the other's writes forwarded. The level-0 offsets that decide whether an arm
    moves a timer earlier count from the slot of the oldest list that the
    walk has not finished, so a timer in a detached list is only rewritten.
    The cursor stays less than 256 slots ahead of that list.

@@ -41,6 +41,9 @@ module isz_timer_wheel_fire #(
   localparam int FIRE_DEPTH = 4;
   localparam int PLACE_DEPTH = 4;
 
+  // Macros from 1,024 bits up, as in the store
+  localparam int MACRO_MIN_BITS = 512;
+
   typedef enum logic [1:0] {
     WALK_DROP  = 2'd0,
     WALK_FIRE  = 2'd1,
@@ -60,6 +63,8 @@ module isz_timer_wheel_fire #(
   } stage2_t;
 
   stage1_t                                  s1;
+  view_write_t                              view_write_late;
+  link_write_t                              next_write_late;
   stage2_t                                  s2;
   view_t                                    view_rdata;
   link_t                                    next_rdata;
@@ -107,33 +112,45 @@ module isz_timer_wheel_fire #(
   // One detach may be on its way into the FIFO
   assign list_room = 32'(list_level) <= LIST_DEPTH - 2;
 
-  // Walk copies of the timer view and the next links, written with the update's own copies
+  // Register the writes of the walk copies, so the update pipeline's write
+  // logic does not also drive the wide write nets of these RAMs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_write_late <= '0;
+      next_write_late <= '0;
+    end else begin
+      view_write_late <= view_write;
+      next_write_late <= next_write;
+    end
+  end
+
+  // Walk copies of the timer view and the next links, written a cycle after the update's own copies
   isz_ram_1r1w #(
       .DEPTH         (TIMERS),
       .WIDTH         ($bits(view_t)),
-      .MACRO_MIN_BITS(1024)
+      .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_view_ram (
       .clk  (clk),
       .re   (issue),
       .raddr(candidate),
       .rdata(view_rdata),
-      .we   (view_write.enable),
-      .waddr(view_write.address),
-      .wdata(view_write.data)
+      .we   (view_write_late.enable),
+      .waddr(view_write_late.address),
+      .wdata(view_write_late.data)
   );
 
   isz_ram_1r1w #(
       .DEPTH         (TIMERS),
       .WIDTH         ($bits(link_t)),
-      .MACRO_MIN_BITS(1024)
+      .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_next_ram (
       .clk  (clk),
       .re   (issue),
       .raddr(candidate),
       .rdata(next_rdata),
-      .we   (next_write.enable),
-      .waddr(next_write.address),
-      .wdata(next_write.data)
+      .we   (next_write_late.enable),
+      .waddr(next_write_late.address),
+      .wdata(next_write_late.data)
   );
 
   // Pick the next timer of the list, else the head of the next list
@@ -144,7 +161,7 @@ module isz_timer_wheel_fire #(
 
   // Wait for an update of the same timer to land, and for room in both output FIFOs
   always_comb begin
-    conflict = 1'b0;
+    conflict = view_write_late.enable && view_write_late.address == candidate;
     for (int i = 0; i < 2; i++) begin
       if (update_busy[i] && update_index[i] == candidate) conflict = 1'b1;
     end

@@ -39,8 +39,9 @@ module isz_timer_wheel_store #(
   localparam int L0_SLOTS = CFG.wheel_l0_slots;
   localparam int L1_SLOTS = CFG.wheel_l1_slots;
 
-  // Every array over 1,024 bits goes to macros, the level-1 heads included
-  localparam int MACRO_MIN_BITS = 1024;
+  // Arrays from 1,024 bits up go to macros, among them the level-1 heads and
+  // the mark RAM at 256 connections, which would take about 6,800 cells in flops
+  localparam int MACRO_MIN_BITS = 512;
 
   isz_ram_1r1w #(
       .DEPTH         (TIMERS),
