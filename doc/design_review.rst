@@ -121,7 +121,7 @@ Review of the architecture
        copies of the links and state, so it runs in parallel with the
        cascade.
      - dv/unit/timer_wheel ``wheel_load_limit``, 8,192 armed with two
-       adjacent level-1 slots of 2,560 timers at 12 per 32 ns slot (worst
+       adjacent level-1 slots of 2,816 timers at 12 per 32 ns slot (worst
        lateness 79 ns)
    * - 12
      - A context is at least 1,206 bits, and 32 cache lines in flops need

@@ -1836,7 +1836,7 @@ Tests measure these figures against the limits given.
        over 200,000 cycles
      - One transmit and one receive event every 4 cycles
    * - Timer lateness with 8,192 timers armed, at most 12 deadlines in any
-       aligned 32 ns interval and at most 2,560 in any aligned 8.192 µs
+       aligned 32 ns interval and at most 2,816 in any aligned 8.192 µs
        interval, with re-arms offered at one per 4 cycles on average
      - 0 to 128 ns after the deadline
    * - Departure after the pacing time at 90 % load

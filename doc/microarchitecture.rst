@@ -427,9 +427,8 @@ Cascade
    It follows the list one step per cycle from a speculative pointer, and
    restarts from the true head when a step finds that its timer is no
    longer at the head. It takes turns with arms, but goes first while it is
-   behind a pace of 7 steps in 8 cycles or in the last quarter of the
-   block. An arm never waits behind more than 8 cascade steps, so an
-   accepted arm lands within a few cycles. The cursor does not enter a
+   behind a pace of 15 steps in 16 cycles or in the last quarter of the
+   block. An arm never waits behind more than 16 cascade steps in a row. The cursor does not enter a
    block before the cascade into it has ended.
 
 A slot is walked only once it has fully passed, so a timer never fires early

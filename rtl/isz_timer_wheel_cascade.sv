@@ -30,8 +30,8 @@ module isz_timer_wheel_cascade #(
 
   // The cascade must keep up with PACE_UP steps in every PACE_DOWN cycles of
   // its block. While it is behind, it goes ahead of arms.
-  localparam int PACE_UP = 7;
-  localparam int PACE_DOWN = 8;
+  localparam int PACE_UP = 15;
+  localparam int PACE_DOWN = 16;
   localparam int CREDIT_W = 16;
 
   typedef logic signed [CREDIT_W-1:0] credit_t;

@@ -67,9 +67,9 @@ module isz_timer_wheel_update #(
   localparam int LABEL_W = $bits(label_t);
   localparam int PLACE_DEPTH = 4;
 
-  // An arm waits at most this many granted cascade steps, so an accepted
-  // arm lands within a few cycles even while a large cascade is behind
-  localparam int ARM_WAIT_MAX = 8;
+  // An arm waits behind at most this many cascade steps in a row, so an
+  // accepted arm lands in tens of nanoseconds even while a large cascade is behind
+  localparam int ARM_WAIT_MAX = 16;
 
   typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [L0_W-1:0] slot0_t;

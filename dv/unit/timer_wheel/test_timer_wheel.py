@@ -28,7 +28,7 @@ GUARD_NS = 400
 WRAP_MARGIN_NS = 30_000
 # Load that the specification says the wheel sustains within the lateness limit
 LIMIT_PER_SLOT = 12
-LIMIT_PER_BLOCK = 2560
+LIMIT_PER_BLOCK = 2816
 
 CASES = {
     "small": {
