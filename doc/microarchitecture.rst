@@ -342,8 +342,8 @@ fire walk takes the level-0 slots that have passed.
    * - ``isz_timer_wheel_fire``
      - Walk of the detached level-0 lists, fire FIFO
 
-Every RAM is an ``isz_ram_1r1w``, and every one of 1,024 bits or more is mapped
-to macros. The sizes are those of the default configuration.
+Every RAM is an ``isz_ram_1r1w``, and every one of 1,024 bits or more is
+mapped to macros. The sizes are those of the default configuration.
 
 .. list-table::
    :header-rows: 1
@@ -416,10 +416,11 @@ Hazards between the pipelines
    timer that is in stage 1 or 2 of the update pipeline or whose copy is
    still being written, and the update pipeline does not issue a timer that
    the walk issues in the same cycle or holds in its own two stages.
-   Neither pipeline therefore needs the other's writes forwarded. The level-0 offsets that decide whether an arm
-   moves a timer earlier count from the slot of the oldest list that the
-   walk has not finished, so a timer in a detached list is only rewritten.
-   The cursor stays less than 256 slots ahead of that list.
+   Neither pipeline therefore needs the other's writes forwarded. The
+   level-0 offsets that decide whether an arm moves a timer earlier count
+   from the slot of the oldest list that the walk has not finished, so a
+   timer in a detached list is only rewritten. The cursor stays less than
+   256 slots ahead of that list.
 
 Cascade
    When the cursor enters a block, the cascade of the level-1 slot two
@@ -428,13 +429,12 @@ Cascade
    restarts from the true head when a step finds that its timer is no
    longer at the head. It takes turns with arms, but goes first while it is
    behind a pace of 15 steps in 16 cycles or in the last quarter of the
-   block. An arm never waits behind more than 16 cascade steps in a row. The cursor does not enter a
-   block before the cascade into it has ended.
+   block. An arm never waits behind more than 16 cascade steps in a row.
+   The cursor does not enter a block before the cascade into it has ended.
 
 A slot is walked only once it has fully passed, so a timer never fires early
 and up to 32 ns of its lateness comes from the slot. From the end of the
 slot to the first fire takes 7 cycles, and each further timer of a busy walk
-adds one cycle.
-The load under which every fire stays within the limit is given in the
+adds one cycle. The load under which every fire stays within the limit is given in the
 interface specification under Performance, and the testbench
 ``dv/unit/timer_wheel`` runs the wheel at that load.
