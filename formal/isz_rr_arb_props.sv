@@ -33,13 +33,12 @@ module isz_rr_arb_props #(
     end
   end
 
-  // Find the first requester in priority order, which is the lowest eligible one
+  // Find the pointer, the lowest eligible position, which wraps to 0 when none is
   always_comb begin
     pointer = '0;
     for (int i = N - 1; i >= 0; i--) begin
       if (eligible[i]) pointer = COUNT_W'(i);
     end
-    if (eligible == '0) pointer = '0;
   end
 
   // Relate each wait to the requester's distance past the pointer
