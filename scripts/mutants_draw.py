@@ -532,6 +532,8 @@ def read_table(path=TABLE):
             rows.append(cells)
         elif line.startswith("     - ") and cells is not None:
             cells.append(line[len("     - "):])
+        elif line.startswith("       ") and cells is not None:
+            cells[-1] += "\n" + line
     table = []
     for cells in rows[1:]:
         row = dict(zip(COLUMNS, cells))
@@ -543,7 +545,11 @@ def read_table(path=TABLE):
 
 
 def write_table(rows, path=TABLE):
+    # Keep the prose above the table as it stands in the file
+    marker = ".. list-table:: Faults"
     text = HEADER
+    if path.exists() and marker in path.read_text():
+        text = path.read_text().split(marker)[0] + marker + HEADER.split(marker, 1)[1]
     for row in rows:
         cells = [f"``{row[key]}``" if key in LITERAL else row[key] for key in COLUMNS]
         text += f"   * - {cells[0]}\n" + "".join(f"     - {cell}\n" for cell in cells[1:])

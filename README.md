@@ -93,7 +93,7 @@ configuration struct.
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 166 s | `make model` |
 | Context-store pipeline model, 1 slice, 2 lines, 3 ports | no error, bounded grant | 23,860,188 states, 187 s, every grant within 16 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs, 37 s | `make formal` |
-| Mutant rows of common, rue, loss and tx_sched | every row killed or proved equivalent | 10 killed, 1 equivalent, 219 s with 4 jobs | `make mutants` |
+| Mutant rows of common, rue, loss and tx_sched | every row killed or proved equivalent | 10 killed, 1 equivalent, 195 to 219 s with 4 jobs | `make mutants` |
 | Line and branch coverage of the RTL | 90 % each | 97.6 % of lines (4,172 of 4,273), 97.4 % of branches (1,471 of 1,510), 39 min with 2 workers | `make coverage` |
 
 What each model leaves out is listed in `doc/models.rst`. The protocol model
