@@ -126,5 +126,5 @@ Each line is a feature not yet built, a failing test or a missed target.
 | reset | Reset in mid-traffic and a run from random initial state are not yet tested at the top level. |
 | review cases | The second review's cases are built into the RTL (attempt numbers, PSN map, pull credits, retry receipt, order-wait NACK), but only the PSN map has a directed test (`dv/unit/rx_proc`, retry and resync lookup). The duplicate-RNR-NACK, pull-flood, slow-ULP and loss-behind-RNR tests are not yet written. The 3-bit attempt number wraps after eight RNR answers to one push, so a late NACK of attempt n can match attempt n + 8. |
 | formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (10 k-induction proofs, see `doc/formal.rst`). The RAM wrappers, the reset synchronizer and every unit outside `rtl/common` have no proof, so the context store's lock ownership (at most one holder per connection) is not proved. |
-| coverage | `make coverage` runs outside CI, because it took 39 minutes with 2 workers. Its line figure counts Verilator's line points, which cover statements in `always` blocks and functions and case items, so continuous assignments are counted only through the ternaries they contain, and toggle and expression coverage are not measured. The generated reciprocal table `isz_rue_recip_rom.sv` is left out of the figures, because each of its 4,098 lines is a table entry (3,566 were read). The common parts reach only 71.7 % of lines, because their constant functions run at elaboration and never in simulation. Every test, the 4 known-issue tests among them, adds to the figures, and the figures of ctx_store, timer_wheel, rx_proc and txn will change with their rewrite. No test plan with cover points is written yet. The RTL has one cover property, in the receive processor, and it is hit. |
+| coverage | `make coverage` runs outside CI, because it took 39 minutes with 2 workers. Its line figure counts Verilator's line points, which cover statements in `always` blocks and functions and case items, so continuous assignments are counted only through the ternaries they contain, and toggle and expression coverage are not measured. The generated reciprocal table `isz_rue_recip_rom.sv` is left out of the figures, because each of its 4,098 lines is a table entry (3,566 were read). The common parts reach only 71.7 % of lines, because their constant functions run at elaboration and never in simulation. Every test, the 4 known-issue tests among them, adds to the figures, and the figures of ctx_store, timer_wheel, rx_proc and txn will change with their rewrite (they were measured before the timer wheel was split into four modules). No test plan with cover points is written yet. The RTL has one cover property, in the receive processor, and it is hit. |
 | mutants | `make mutants` runs the 11 rows of common, rue, loss and tx_sched: 10 killed and M10 proved equivalent by eqy. The 17 rows of ctx_store, timer_wheel, rx_proc and txn were not run again while that RTL is rewritten and keep their last results, and the 2 register rows (M02, M11) have not run, because the top-level tests they need do not all pass. |
