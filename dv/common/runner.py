@@ -39,13 +39,14 @@ def read_filelist(name):
 
 
 def run(toplevel, test_module, sources, build_name, parameters=None, testcase=None,
-        test_dir=None, defines=None, extra_build_args=None, seed=None, extra_env=None):
+        test_dir=None, defines=None, extra_build_args=None, seed=None, extra_env=None,
+        plusargs=None):
     """Build `toplevel` with Verilator (assertions on) and run the cocotb tests in `test_module`."""
     build_dir = BUILD / build_name
     runner = get_runner("verilator")
     build_args = ["--assert", "--timing", "-O2", "--x-assign", "unique", "--x-initial", "unique"]
     build_args += WARN_OFF
-    plusargs = ["+verilator+rand+reset+2"]
+    plusargs = ["+verilator+rand+reset+2"] + list(plusargs or [])
 
     # Count lines and branches, one data file per run for scripts/coverage.py to merge
     if COVERAGE:
