@@ -46,7 +46,12 @@ Review of the architecture
      - High
      - An init sweep after reset clears every RAM that holds control state,
        and every port stays not ready until it ends.
-     - planned: test_reset_mid_traffic, test_random_initial_state
+     - dv/top/test_regs_reset.py ``test_reset_both_mid_traffic`` (both
+       instances reset with transactions in flight and again during the
+       init sweep, then the same connections set up and run to completion
+       with every pool full). Not yet covered: a reset of one instance
+       (``test_reset_peer_mid_traffic``) and a start from other random
+       states (``test_regs_random_start``), both known issues
    * - 4
      - Pull data is received and completed, every ACK for it is lost, and
        the target resyncs the PSN after the ITT entry was reused. The resync

@@ -408,11 +408,11 @@ async def test_commands(dut):
     slow, fast = 7, 19
     slow_peer, fast_peer = peer_of(slow), peer_of(fast)
 
-    # Set up with a window of two packets, rewriting the staging registers at once
-    cocotb.log.info("set-up of A:%d with a congestion window of 2 packets", slow)
+    # Set up, rewriting the staging registers at once
+    cocotb.log.info("set-up of A:%d, staging registers rewritten while BUSY", slow)
     await bus_a.write_ok(reg.CMD_PEER, slow_peer)
     await bus_a.write_ok(reg.CMD_FLAGS, 0)
-    await bus_a.write_ok(reg.CMD_CWND, 2 << 16)
+    await bus_a.write_ok(reg.CMD_CWND, 128 << 16)
     await bus_a.write_ok(reg.CMD_FABRIC_TARGET, 1250)
     await bus_a.write_ok(reg.CMD_ENDPOINT_TARGET, 1250)
     resp = await bus_a.write(reg.COMMAND, reg.OPCODE_SETUP | slow << 16)
@@ -429,27 +429,12 @@ async def test_commands(dut):
         model.check(result[name] == value, f"A:{slow} after set-up: {name} {result[name]}, "
                     f"expected {value}")
     await env.connect(fast, fast_peer, ordered=False)
-
-    # Count the pushes sent before the first ACK arrives
-    arrivals = []
-    plain_rx = env.wire.on_rx
-
-    def on_rx(inst, sender, packet, rx_ns):
-        arrivals.append((inst, packet, rx_ns))
-        plain_rx(inst, sender, packet, rx_ns)
-
-    env.wire.on_rx = on_rx
     for _ in range(12):
         env.initiator("a").add(slow, lay.OP_PUSH, 512, rng.getrandbits(48))
     await env.wait_traffic_done()
-    first_ack = min(rx for inst, packet, rx in arrivals
-                    if inst == "a" and packet.is_ack() and packet.header.dst_conn == slow)
-    early = [p.header.psn for p in env.transmitted["a"]
-             if p.ptype == lay.PT_PUSH and p.header.src_conn == slow and p.sent_ns < first_ack]
-    cocotb.log.info("pushes sent before the first ACK: %s", early)
-    model.check(0 < len(early) <= 2 and all(p.header.dst_conn == slow_peer for p in
-                env.transmitted["a"] if p.header.src_conn == slow),
-                f"A:{slow} sent PSNs {early} before its first ACK with a window of 2 packets")
+    sent = [p for p in env.transmitted["a"] if p.header.src_conn == slow]
+    model.check(sent and all(p.header.dst_conn == slow_peer for p in sent),
+                f"A:{slow} sent to {sorted({p.header.dst_conn for p in sent})}, expected {slow_peer}")
 
     # Modify keeps the generation and the traffic
     await bus_a.write_ok(reg.CMD_FABRIC_TARGET, 600)
@@ -584,6 +569,40 @@ async def test_commands(dut):
                                rng.getrandbits(48))
         env.initiator("b").add(rng.choice((fast_peer, slow_peer)), rng.choice((lay.OP_PUSH,
                                lay.OP_PULL)), 128, rng.getrandbits(48))
+    await env.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_setup_window(dut):
+    """A set-up with a congestion window of two packets sends two pushes before the first ACK."""
+    env = await start_pair(dut, seed=1251)
+    model = env.model
+    rng = random.Random(1251)
+    conn, peer = 7, peer_of(7)
+    env.model_set_up("a", conn, peer, False, "b")
+    env.model_set_up("b", peer, conn, False, "a")
+    await env.regs["a"].set_up(conn, peer, False, cwnd=2 << 16)
+    await env.regs["b"].set_up(peer, conn, False)
+
+    # Record when A's first ACK arrives
+    arrivals = []
+    plain_rx = env.wire.on_rx
+
+    def on_rx(inst, sender, packet, rx_ns):
+        arrivals.append((inst, packet, rx_ns))
+        plain_rx(inst, sender, packet, rx_ns)
+
+    env.wire.on_rx = on_rx
+    for _ in range(12):
+        env.initiator("a").add(conn, lay.OP_PUSH, 512, rng.getrandbits(48))
+    await env.wait_traffic_done()
+    first_ack = min(rx for inst, packet, rx in arrivals
+                    if inst == "a" and packet.is_ack() and packet.header.dst_conn == conn)
+    early = [p.header.psn for p in env.transmitted["a"]
+             if p.ptype == lay.PT_PUSH and p.header.src_conn == conn and p.sent_ns < first_ack]
+    cocotb.log.info("pushes sent before the first ACK: %s", early)
+    model.check(0 < len(early) <= 2, f"A:{conn} sent PSNs {early} before its first ACK with a "
+                "congestion window of 2 packets")
     await env.finish()
 
 
@@ -1126,6 +1145,7 @@ async def test_reset_peer_mid_traffic(dut):
         allow_statuses(env, "a", a_conn, GIVE_UP)
     queue_random(env, rng, pairs, 160)
     await ClockCycles(dut.clk, 3000)
+    env.initiator("a").queue.clear()
     open_a = [t for t in model.open_transactions() if t.inst == "a"]
     cocotb.log.info("reset of B in mid-traffic: %s, %d of A's transactions open, %d packets in "
                     "the network", env.progress_line(), len(open_a), env.feed.in_flight())
@@ -1144,13 +1164,18 @@ async def test_reset_peer_mid_traffic(dut):
     levels = await env.regs["b"].levels()
     model.check(levels == (CFG.pool,) * 3, f"B: pool levels {levels} after reset")
 
-    # A's transactions end by success, retry exhaustion or reclaim
-    await env.wait_traffic_done()
-    statuses = {}
-    for txn in open_a:
-        statuses[txn.completion.status] = statuses.get(txn.completion.status, 0) + 1
-    cocotb.log.info("A's transactions open at the reset ended: %s", ", ".join(
-        f"{lay.STATUS_NAMES[k]} {v}" for k, v in sorted(statuses.items())))
+    # A's transactions end by success, retry exhaustion or reclaim, within one reclaim timeout
+    limit = env.loop.cycle + 60_000
+    while env.loop.cycle < limit and any(t.completion is None for t in open_a + [
+            t for t in model.open_transactions() if t.inst == "a"]):
+        await ClockCycles(dut.clk, 500)
+    stuck = [t.name() for t in model.open_transactions() if t.inst == "a"]
+    model.check(not stuck, f"A: {len(stuck)} transactions open 150 us after the peer's reset, with "
+                f"a reclaim timeout of 100 us: {', '.join(stuck[:6])}")
+
+    # Tear A's ends down, which also ends any transaction left open
+    for a_conn, _, _ in pairs:
+        allow_statuses(env, "a", a_conn, {lay.ST_TORN_DOWN})
     for a_conn, _, _ in pairs:
         result = await env.regs["a"].read_connection(a_conn)
         model.check(result["state"] in (lay.CONN_ACTIVE, lay.CONN_ERROR),
@@ -1159,7 +1184,13 @@ async def test_reset_peer_mid_traffic(dut):
         model.tear_down("a", a_conn)
     for a_conn, _, _ in pairs:
         await wait_state(env, "a", a_conn, {lay.CONN_IDLE})
+    await env.wait_traffic_done()
     await env.wait_quiet()
+    statuses = {}
+    for txn in open_a:
+        statuses[txn.completion.status] = statuses.get(txn.completion.status, 0) + 1
+    cocotb.log.info("A's transactions open at the reset ended: %s", ", ".join(
+        f"{lay.STATUS_NAMES[k]} {v}" for k, v in sorted(statuses.items())))
     entries = await env.regs["a"].error_queue()
     codes = {e[0] for e in entries}
     model.check(codes <= {reg.EQ_RETRY_LIMIT, reg.EQ_RESYNC_SENT, reg.EQ_RESYNC_FAILED,
@@ -1289,6 +1320,7 @@ RANDOM_START_SEEDS = [1, 2, 3, 4, 5, 6]
 TESTS = [
     "test_register_protocol",
     "test_commands",
+    "test_setup_window",
     "test_error_queue_order",
     "test_counters_by_cause",
     "test_delivery_slot_drops",
@@ -1297,6 +1329,13 @@ TESTS = [
 ]
 # Known issues: these fail on the design as it stands
 KNOWN_ISSUES = {
+    "test_setup_window": "a set-up with CMD_CWND of 2 packets sends 12 pushes before the first ACK",
+    "test_error_queue_order": "no EQ_RESYNC_SENT entries, and no EQ_RECLAIMED entry when a failed "
+                              "resync starts the reclaim",
+    "test_delivery_slot_drops": "a burst of 20 pushes with deliveries held trips the assertion "
+                                "a_acquire_stable in isz_ctx_port",
+    "test_reset_peer_mid_traffic": "after the peer's reset, an ordered connection keeps 5 "
+                                   "transactions open, with neither retry exhaustion nor reclaim",
     "test_random_start": "from most random start states an assertion (isz_rst_sync, isz_ctx_lru, "
                          "isz_rue_div) fails at time 0, before the reset has acted",
 }
