@@ -79,6 +79,10 @@ module isz_loss #(
     output logic                                              wake_valid,
     input  logic                                              wake_ready,
     output isz_pkg::wake_t                                    wake,
+    // Reclaim requests
+    output logic                                              reclaim_valid,
+    input  logic                                              reclaim_ready,
+    output isz_pkg::conn_t                                    reclaim_conn,
     // Counters and error queue
     output isz_pkg::cnt_evt_t                                 cnt,
     output logic                                              errq_valid,
@@ -143,12 +147,16 @@ module isz_loss #(
   logic                    arm_push;
   logic                    arm_push_ready;
   logic      [LEVEL_W-1:0] arm_level;
+  logic                    reclaim_push;
+  logic                    reclaim_push_ready;
+  logic      [LEVEL_W-1:0] reclaim_level;
   logic      [        1:0] in_flight;
   logic                    room;
 
   // Every event may push once to each FIFO when it releases
   assign room = init_done && in_flight < 2'd2 && 2'(requeue_level) + in_flight < 2'(OUT_DEPTH) &&
-      2'(wake_level) + in_flight < 2'(OUT_DEPTH) && 2'(arm_level) + in_flight < 2'(OUT_DEPTH);
+      2'(wake_level) + in_flight < 2'(OUT_DEPTH) && 2'(arm_level) + in_flight < 2'(OUT_DEPTH) &&
+      2'(reclaim_level) + in_flight < 2'(OUT_DEPTH);
 
   // Prefer re-queued walks, and alternate timer fires with follow-ups. A fire acts on the peer
   // state it finds, so it must not starve the follow-ups that bring newer state.
@@ -739,7 +747,8 @@ module isz_loss #(
             cur_new.dyn.on_retx    <= 1'b1;
             cur_new.dyn.retx_count <= count_next;
             if (exceeded && cur.dyn.resync) begin
-              work.ctl.state <= CONN_ERROR;
+              // Stop traffic now and leave the generation bump to the reclaim walk
+              work.ctl.state <= CONN_RECLAIMING;
             end else if (exceeded) begin
               // Turn the packet into a resync for the same PSN. The retry bit tells the scheduler
               // that it closes pull data, and the TTT entry of pull data is freed now.
@@ -808,6 +817,7 @@ module isz_loss #(
   assign wake_in.ack     = 1'b0;
 
   assign arm_push        = rel_valid && active && arm_want;
+  assign reclaim_push    = rel_valid && active && failed;
   assign arm_in.id       = {evt.conn, TK_RETX};
   assign arm_in.cancel   = arm_cancel;
   assign arm_in.deadline = arm_deadline;
@@ -857,6 +867,21 @@ module isz_loss #(
       .level  (arm_level)
   );
 
+  isz_fifo #(
+      .T    (conn_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_reclaim_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(reclaim_push),
+      .s_ready(reclaim_push_ready),
+      .s_data (evt.conn),
+      .m_valid(reclaim_valid),
+      .m_ready(reclaim_ready),
+      .m_data (reclaim_conn),
+      .level  (reclaim_level)
+  );
+
   // Counters and error-queue entries
   always_comb begin
     cnt = '0;
@@ -881,7 +906,7 @@ module isz_loss #(
   a_outputs_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!requeue_push || requeue_push_ready) && (!wake_push || wake_push_ready) &&
-      (!arm_push || arm_push_ready));
+      (!arm_push || arm_push_ready) && (!reclaim_push || reclaim_push_ready));
 
   a_desc_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n)

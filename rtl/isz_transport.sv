@@ -438,13 +438,9 @@ module isz_transport #(
   logic        teardown_ready;
   conn_t       teardown_conn;
 
-  // Reclaim requests from loss recovery, not driven
   logic        reclaim_valid;
-  logic        unused_reclaim_ready;
+  logic        reclaim_ready;
   conn_t       reclaim_conn;
-
-  assign reclaim_valid = 1'b0;
-  assign reclaim_conn  = '0;
 
   // Counters and error-queue entries
   cnt_evt_t                   rx_cnt;
@@ -499,7 +495,7 @@ module isz_transport #(
       .teardown_ready (teardown_ready),
       .teardown_conn  (teardown_conn),
       .reclaim_valid  (reclaim_valid),
-      .reclaim_ready  (unused_reclaim_ready),
+      .reclaim_ready  (reclaim_ready),
       .reclaim_conn   (reclaim_conn),
       .cw_req_valid   (cw_req_valid),
       .cw_req_ready   (cw_req_ready),
@@ -724,6 +720,9 @@ module isz_transport #(
       .wake_valid    (wake_valid[2]),
       .wake_ready    (wake_ready[2]),
       .wake          (wake[2]),
+      .reclaim_valid (reclaim_valid),
+      .reclaim_ready (reclaim_ready),
+      .reclaim_conn  (reclaim_conn),
       .cnt           (loss_cnt),
       .errq_valid    (errq_valid[1]),
       .errq          (errq[1])

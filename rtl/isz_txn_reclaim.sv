@@ -357,9 +357,13 @@ module isz_txn_reclaim #(
   logic check_expired;
   logic last_cancel;
 
+  // Loss recovery sets RECLAIMING when a resync reaches its limit, and nothing else leaves a
+  // connection RECLAIMING without a walk queued, so a start finds it ACTIVE or RECLAIMING
+  logic start_open;
+
+  assign start_open = gnt_ctx.ctl.state == CONN_ACTIVE || gnt_ctx.ctl.state == CONN_RECLAIMING;
   assign check_expired = itt_expired || ttt_expired;
-  assign begin_reclaim = (state == W_GRANT && job.kind == JOB_START &&
-                          gnt_ctx.ctl.state == CONN_ACTIVE) ||
+  assign begin_reclaim = (state == W_GRANT && gnt_valid && job.kind == JOB_START && start_open) ||
                          (state == W_PICK && check_expired);
   assign last_cancel = state == W_CANCEL && cancel_kind == 2'(TIMERS - 1);
 
@@ -387,7 +391,7 @@ module isz_txn_reclaim #(
                   state <= W_RELEASE;
                 else state <= W_READ;
               end
-              JOB_START: state <= gnt_ctx.ctl.state == CONN_ACTIVE ? W_PHASE : W_RELEASE;
+              JOB_START: state <= start_open ? W_PHASE : W_RELEASE;
               default:   state <= gnt_ctx.ctl.state == CONN_RECLAIMING ? W_PHASE : W_RELEASE;
             endcase
           end

@@ -68,6 +68,9 @@ module tb_loss #(
     output logic wake_valid,
     input logic wake_ready,
     output isz_pkg::wake_t wake,
+    output logic reclaim_valid,
+    input logic reclaim_ready,
+    output isz_pkg::conn_t reclaim_conn,
     output isz_pkg::cnt_evt_t cnt,
     output logic errq_valid,
     output isz_pkg::errq_entry_t errq
@@ -157,6 +160,9 @@ module tb_loss #(
       .wake_valid(wake_valid),
       .wake_ready(wake_ready),
       .wake(wake),
+      .reclaim_valid(reclaim_valid),
+      .reclaim_ready(reclaim_ready),
+      .reclaim_conn(reclaim_conn),
       .cnt(cnt),
       .errq_valid(errq_valid),
       .errq(errq)

@@ -42,7 +42,7 @@ class LossHarness:
         self.cw_pending = None
         self.cw_more = 0
         self.cw_next_rsn = None
-        self.out = {"wake": [], "arm": []}
+        self.out = {"wake": [], "arm": [], "reclaim": []}
         self.errq = []
         self.counts = [0] * 16
         self.fu_cycles = []
@@ -62,7 +62,8 @@ class LossHarness:
         for name in ["fu_valid", "fire_valid", "arm_ready", "acq_ready", "gnt_valid",
                      "desc_req_ready", "desc_rsp_valid", "desc_free_ready", "itt_req_ready",
                      "itt_rsp_valid", "ttt_req_ready", "ttt_rsp_valid", "ttt_free_ready",
-                     "cw_req_ready", "cw_rsp_valid", "cw_rsp_more", "wake_ready", "now",
+                     "cw_req_ready", "cw_rsp_valid", "cw_rsp_more", "wake_ready", "reclaim_ready",
+                     "now",
                      "fu_conn", "fu_note", "fire_conn", "gnt_conn", "gnt_ctx", "desc_rsp_rdata",
                      "itt_rsp_rdata", "ttt_rsp_rdata", "cw_rsp_txn"]:
             getattr(dut, name).value = 0
@@ -159,6 +160,7 @@ class LossHarness:
             self.cw_pending = None
         dut.wake_ready.value = int(self.chance())
         dut.arm_ready.value = int(self.chance())
+        dut.reclaim_ready.value = int(self.chance())
 
     def sample(self):
         dut = self.dut
@@ -207,6 +209,8 @@ class LossHarness:
 
         if int(dut.wake_valid.value) and int(dut.wake_ready.value):
             self.out["wake"].append(T["wake_t"].unpack(int(dut.wake.value)))
+        if int(dut.reclaim_valid.value) and int(dut.reclaim_ready.value):
+            self.out["reclaim"].append(int(dut.reclaim_conn.value))
         if int(dut.arm_valid.value) and int(dut.arm_ready.value):
             arm = T["arm_t"].unpack(int(dut.arm.value))
             arm["conn"], arm["kind"] = arm["id"] >> 2, arm["id"] & 3
@@ -294,7 +298,7 @@ async def loss_rack(dut):
 @cocotb.test()
 async def loss_retry_limit(dut):
     """Past the limit a push completes retry-exhausted and becomes a resync, pull data frees its
-    TTT entry, and a resync past the limit puts the connection in ERROR."""
+    TTT entry, and a resync past the limit sets RECLAIMING and asks for a reclaim."""
     tb = LossHarness(dut, seed=3, backpressure=0.3)
     await tb.start()
     now = tb.now()
@@ -336,8 +340,9 @@ async def loss_retry_limit(dut):
     tb.set_ctx(2, peer=dict(rcv_base=9, ack_base=9, rcv_bitmap=0b10))
     tb.follow_up(2)
     await tb.settle()
-    assert tb.get_ctx(2)["ctl"]["state"] == E["CONN_ERROR"]
+    assert tb.get_ctx(2)["ctl"]["state"] == E["CONN_RECLAIMING"]
     assert tb.errq[-1]["code"] == E["EQ_RESYNC_FAILED"]
+    assert tb.out["reclaim"] == [2]
 
 
 @cocotb.test()
