@@ -4,7 +4,6 @@ module isz_txn_held #(
     parameter type dlv_t = isz_pkg::ulp_dlv_t,
     parameter int OUTPUT_CREDITS = 8,
     parameter int WALK_STEPS = 8,
-    parameter int SCAN_STEPS = 16,
     parameter int INNER_CREDITS = 4,
     localparam int CREDIT_W = $clog2(OUTPUT_CREDITS + 1)
 ) (
@@ -53,7 +52,6 @@ module isz_txn_held #(
 
   localparam int WRITES = 3;
   localparam int STEP_W = $clog2(WALK_STEPS + 1);
-  localparam int SCAN_W = $clog2(SCAN_STEPS + 1);
   localparam logic [CREDIT_W-1:0] FULL_CREDITS = CREDIT_W'(OUTPUT_CREDITS);
 
   typedef enum logic [2:0] {
@@ -76,8 +74,16 @@ module isz_txn_held #(
     conn_t conn;
   } inner_t;
 
+  typedef enum logic [1:0] {
+    RESUME_NONE = 2'd0,
+    RESUME_SCAN = 2'd1,
+    RESUME_HELD = 2'd2
+  } resume_e;
+
   conn_t        walk_conn;
   logic         walk_token;
+  resume_e      walk_resume;
+  resume_e      resume;
 
   // Request queues, internal ones first
   logic         outer_valid;
@@ -86,12 +92,11 @@ module isz_txn_held #(
   logic         queued_valid;
   inner_t       queued;
   inner_t       answer_entry;
-  inner_t       requeue_entry;
-  logic         requeue_push;
   logic         start;
+  logic         take_resume;
   logic         take_inner;
   logic   [1:0] unused_outer_level;
-  logic   [1:0] unused_popped;
+  logic         unused_popped;
 
   assign held_ready = outer_ready && init_done;
 
@@ -105,29 +110,26 @@ module isz_txn_held #(
       .s_ready(outer_ready),
       .s_data (held_conn),
       .m_valid(outer_valid),
-      .m_ready(start && !take_inner),
+      .m_ready(start && !take_resume && !take_inner),
       .m_data (outer_conn),
       .level  (unused_outer_level)
   );
 
-  // A walk keeps the answer engine's credit until it ends without re-queueing. The one walk
-  // from the outer queue that re-queues itself uses the spare place.
-  assign answer_entry.token  = 1'b1;
-  assign answer_entry.conn   = inner_conn;
-  assign requeue_entry.token = walk_token;
-  assign requeue_entry.conn  = walk_conn;
+  // A walk keeps the answer engine's credit until it ends without resuming
+  assign answer_entry.token = 1'b1;
+  assign answer_entry.conn  = inner_conn;
 
   isz_txn_queue #(
       .T      (inner_t),
-      .WRITERS(2),
-      .DEPTH  (INNER_CREDITS + 1)
+      .WRITERS(1),
+      .DEPTH  (INNER_CREDITS)
   ) u_inner (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid({requeue_push, inner_valid}),
-      .s_data ({requeue_entry, answer_entry}),
+      .s_valid(inner_valid),
+      .s_data (answer_entry),
       .m_valid(queued_valid),
-      .m_ready(start && take_inner),
+      .m_ready(start && !take_resume && take_inner),
       .m_data (queued),
       .popped (unused_popped)
   );
@@ -149,16 +151,19 @@ module isz_txn_held #(
 
   walk_state_e state;
 
+  // A walk cut at the step limit resumes before any other walk, so no other walk of its
+  // connection runs between its locks and sees half a scan
+  assign take_resume = resume != RESUME_NONE;
   assign take_inner = queued_valid;
-  assign start = state == WALK_IDLE && init_done && (queued_valid || outer_valid) &&
+  assign start = state == WALK_IDLE && init_done && (take_resume || queued_valid || outer_valid) &&
                  dlv_credits != '0 && free_credits != '0;
 
   // Walk registers
   ctx_rcv_t                walk_rcv;
   ctx_txn_t                walk_txn;
   logic                    changed;
-  logic                    requeue;
   logic                    done;
+  logic       [STEP_W-1:0] reads;
   pidx_t                   cur;
   logic                    read_want;
   logic                    flight_1;
@@ -183,7 +188,9 @@ module isz_txn_held #(
   // Find the lowest RSN that waits for an RNR redelivery
   logic               scan_step;
   logic               scan_nack;
-  logic  [SCAN_W-1:0] scan_count;
+  logic               scan_check;
+  logic               scan_valid;
+  logic               scan_restart;
   logic               waiting;
   logic               scan_last;
   logic               scan_switch;
@@ -193,33 +200,41 @@ module isz_txn_held #(
   rsn_t               found_rsn;
   logic               found_lower;
 
+  // The entry a resumed scan stopped at may have left its list between the locks. The scan
+  // then starts again from the list heads, because its links no longer lead to the tail.
   assign scan_step = state == WALK_SCAN && entry_valid;
-  assign waiting = scan_nack ? entry.dyn.state == TTT_NACKED && entry.dyn.nack_kind == NK_RNR :
-                               entry.dyn.state == TTT_RNR_WAIT;
-  assign scan_last = scan_nack ? cur == walk_rcv.nack.tail : cur == walk_txn.target_rnr_q.tail;
+  assign scan_valid = entry.st.conn == walk_conn &&
+      entry.dyn.state == (scan_nack ? TTT_NACKED : TTT_RNR_WAIT);
+  assign scan_restart = scan_check && !scan_valid;
+  assign waiting = !scan_restart && (scan_nack ?
+      entry.dyn.state == TTT_NACKED && entry.dyn.nack_kind == NK_RNR :
+      entry.dyn.state == TTT_RNR_WAIT);
+  assign scan_last = !scan_restart &&
+      (scan_nack ? cur == walk_rcv.nack.tail : cur == walk_txn.target_rnr_q.tail);
   assign scan_switch = scan_last && !scan_nack && walk_rcv.nack.valid;
-  assign scan_more = (!scan_last || scan_switch) && 32'(scan_count) + 1 < SCAN_STEPS;
-  assign scan_next = scan_switch ? walk_rcv.nack.head : scan_nack ? entry.nack_next :
-                                                                   entry.work_next;
+  assign scan_more = (!scan_last || scan_switch) && reads + 1'b1 < STEP_W'(WALK_STEPS);
+  assign scan_next = scan_restart ?
+      (walk_txn.target_rnr_q.valid ? walk_txn.target_rnr_q.head : walk_rcv.nack.head) :
+      scan_switch ? walk_rcv.nack.head : scan_nack ? entry.nack_next : entry.work_next;
   assign found_lower = waiting && (!found_valid || psn_lt(entry.st.rsn, found_rsn));
 
-  // End the scan at the last entry, at the step limit, or at once with both lists empty
+  // End the scan at the last entry or at once with both lists empty, and stop it for this lock
+  // at the step limit
   logic scan_end;
   logic scan_cut;
   logic found_any;
   logic blocked_next;
   rsn_t blocked_rsn_next;
+  logic held_room;
 
-  assign scan_end = state == WALK_SCAN && (scan_step ? !scan_more :
+  assign scan_end = state == WALK_SCAN && (scan_step ? scan_last && !scan_switch :
                     !read_want && !entry_valid && !flight_1 && !flight_2);
   assign scan_cut = scan_step && !scan_more && (!scan_last || scan_switch);
   assign found_any = found_valid || (scan_step && found_lower);
-
-  // A scan cut short at the step limit keeps an existing block, because a waiting RSN may be
-  // among the entries it did not read
-  assign blocked_next = found_any || (scan_cut && walk_rcv.rnr_blocked);
+  assign blocked_next = found_any;
   assign blocked_rsn_next = !found_any ? walk_rcv.rnr_blocked_rsn :
                             scan_step && found_lower ? entry.st.rsn : found_rsn;
+  assign held_room = reads + STEP_W'(scan_step) < STEP_W'(WALK_STEPS);
 
   // Decide one held entry
   logic decide;
@@ -236,7 +251,7 @@ module isz_txn_held #(
   assign deliver = next_ok && entry.dyn.state == TTT_HELD;
   assign skip    = next_ok && entry.dyn.state == TTT_CLOSED;
   assign last    = cur == walk_rcv.held.tail;
-  assign more    = !last && steps + 1'b1 < budget;
+  assign more    = !last && steps + 1'b1 < budget && reads + 1'b1 < STEP_W'(WALK_STEPS);
   assign is_head = cur == walk_txn.ttt_list.head;
   assign is_tail = cur == walk_txn.ttt_list.tail;
 
@@ -251,6 +266,7 @@ module isz_txn_held #(
       step_written <= '0;
       free_pending <= 1'b0;
       done         <= 1'b0;
+      resume       <= RESUME_NONE;
     end else begin
       flight_1 <= port_take && !port_write;
       flight_2 <= flight_1;
@@ -260,7 +276,10 @@ module isz_txn_held #(
       if (free_valid) free_pending <= 1'b0;
 
       case (state)
-        WALK_IDLE:    if (start) state <= WALK_ACQUIRE;
+        WALK_IDLE: begin
+          if (start) state <= WALK_ACQUIRE;
+          if (start && take_resume) resume <= RESUME_NONE;
+        end
         WALK_ACQUIRE: if (acq_ready) state <= WALK_GRANT;
         WALK_GRANT: begin
           if (gnt_valid) begin
@@ -268,6 +287,11 @@ module isz_txn_held #(
             step_need <= '0;
             if (!gnt_ctx.ctl.ordered || gnt_ctx.ctl.state != CONN_ACTIVE) begin
               state <= WALK_RELEASE;
+            end else if (walk_resume == RESUME_HELD) begin
+              // Held steps go on without a new scan. A block set since is left to its own walk.
+              read_want <= gnt_ctx.rcv.held.valid && !gnt_ctx.rcv.rnr_blocked;
+              state     <= gnt_ctx.rcv.held.valid && !gnt_ctx.rcv.rnr_blocked ? WALK_STEP :
+                                                                                  WALK_RELEASE;
             end else if (gnt_ctx.txn.target_rnr_q.valid || gnt_ctx.rcv.nack.valid ||
                          gnt_ctx.rcv.rnr_blocked) begin
               read_want <= gnt_ctx.txn.target_rnr_q.valid || gnt_ctx.rcv.nack.valid;
@@ -287,14 +311,19 @@ module isz_txn_held #(
             entry_valid <= 1'b0;
             if (scan_more) read_want <= 1'b1;
           end
+          if (scan_cut) begin
+            resume <= RESUME_SCAN;
+            state  <= WALK_RELEASE;
+          end
           if (scan_end) begin
-            if (blocked_next) begin
+            if (blocked_next || !walk_rcv.held.valid) begin
               state <= WALK_RELEASE;
-            end else if (walk_rcv.held.valid) begin
+            end else if (held_room) begin
               read_want <= 1'b1;
               state     <= WALK_STEP;
             end else begin
-              state <= WALK_RELEASE;
+              resume <= RESUME_HELD;
+              state  <= WALK_RELEASE;
             end
           end
         end
@@ -308,6 +337,7 @@ module isz_txn_held #(
             free_pending <= skip;
             if ((deliver || skip) && more) read_want <= 1'b1;
             else done <= 1'b1;
+            if ((deliver || skip) && !last && !more) resume <= RESUME_HELD;
           end
           if (done && write_left == '0 && !free_pending) state <= WALK_RELEASE;
         end
@@ -320,21 +350,32 @@ module isz_txn_held #(
   // Step through the held list
   always_ff @(posedge clk) begin
     if (start) begin
-      walk_conn  <= take_inner ? queued.conn : outer_conn;
-      walk_token <= take_inner && queued.token;
-      budget    <= budget_next;
+      walk_resume <= resume;
+      if (!take_resume) begin
+        walk_conn  <= take_inner ? queued.conn : outer_conn;
+        walk_token <= take_inner && queued.token;
+      end
+      budget <= budget_next;
     end
+
+    // A resumed scan keeps its place and what it found, if its lists still hold entries
     if (state == WALK_GRANT && gnt_valid) begin
-      walk_rcv    <= gnt_ctx.rcv;
-      walk_txn    <= gnt_ctx.txn;
-      scan_nack   <= !gnt_ctx.txn.target_rnr_q.valid;
-      scan_count  <= '0;
-      found_valid <= 1'b0;
-      if (gnt_ctx.txn.target_rnr_q.valid) cur <= gnt_ctx.txn.target_rnr_q.head;
-      else if (gnt_ctx.rcv.nack.valid) cur <= gnt_ctx.rcv.nack.head;
-      else cur <= gnt_ctx.rcv.held.head;
+      walk_rcv   <= gnt_ctx.rcv;
+      walk_txn   <= gnt_ctx.txn;
+      scan_check <= 1'b0;
+      if (walk_resume == RESUME_SCAN &&
+          (gnt_ctx.txn.target_rnr_q.valid || gnt_ctx.rcv.nack.valid)) begin
+        scan_check <= 1'b1;
+      end else begin
+        scan_nack   <= !gnt_ctx.txn.target_rnr_q.valid;
+        found_valid <= 1'b0;
+        if (gnt_ctx.txn.target_rnr_q.valid) cur <= gnt_ctx.txn.target_rnr_q.head;
+        else if (gnt_ctx.rcv.nack.valid) cur <= gnt_ctx.rcv.nack.head;
+        else cur <= gnt_ctx.rcv.held.head;
+      end
+      if (walk_resume == RESUME_HELD) cur <= gnt_ctx.rcv.held.head;
       changed   <= 1'b0;
-      requeue   <= 1'b0;
+      reads     <= '0;
       steps     <= '0;
       delivered <= '0;
       skipped   <= '0;
@@ -343,9 +384,11 @@ module isz_txn_held #(
     if (flight_2) entry <= ttt_rsp_rdata;
 
     if (scan_step) begin
-      scan_count <= scan_count + 1'b1;
-      scan_nack  <= scan_nack || scan_switch;
+      reads      <= reads + 1'b1;
+      scan_check <= 1'b0;
+      scan_nack  <= scan_restart ? !walk_txn.target_rnr_q.valid : scan_nack || scan_switch;
       cur        <= scan_next;
+      if (scan_restart) found_valid <= 1'b0;
       if (found_lower) begin
         found_valid <= 1'b1;
         found_rsn   <= entry.st.rsn;
@@ -367,8 +410,8 @@ module isz_txn_held #(
       if (deliver || skip) begin
         changed                       <= 1'b1;
         steps                         <= steps + 1'b1;
+        reads                         <= reads + 1'b1;
         cur                           <= entry.work_next;
-        requeue                       <= !last && !more;
         walk_rcv.next_dlv_rsn         <= walk_rcv.next_dlv_rsn + 1'b1;
         walk_rcv.held.head            <= entry.work_next;
         walk_rcv.held.valid           <= !last;
@@ -449,14 +492,13 @@ module isz_txn_held #(
     end
   end
 
-  // Release, and re-queue a walk that ran out of steps
+  // Release, and resume a walk that ran out of steps
   assign rel_valid    = state == WALK_RELEASE;
   assign rel_conn     = walk_conn;
   assign rel_mask     = changed ? seg_mask_t'((1 << SEG_RCV) | (1 << SEG_TXN)) : '0;
   assign rel_rcv      = walk_rcv;
   assign rel_txn      = walk_txn;
-  assign requeue_push = rel_valid && rel_ready && requeue;
-  assign inner_popped = rel_valid && rel_ready && !requeue && walk_token;
+  assign inner_popped = rel_valid && rel_ready && resume == RESUME_NONE && walk_token;
 
   // Reserve the budget at start, return what the walk did not use
   always_ff @(posedge clk or negedge rst_n) begin
@@ -494,6 +536,14 @@ module isz_txn_held #(
 
   a_read_returns :
   assert property (@(posedge clk) disable iff (!rst_n) flight_2 |-> ttt_rsp_valid);
+
+  a_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == WALK_SCAN || state == WALK_STEP |-> 32'(reads) <= WALK_STEPS);
+
+  a_resume_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && take_resume |=> walk_conn == $past(walk_conn));
 
   a_port_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -624,6 +624,73 @@ async def ordered_block_and_held_walk(dut):
     assert not bench.errors
 
 
+@cocotb.test()
+async def held_walk_long_lists(dut):
+    """A scan and a held list longer than 8 entries are read at most 8 entries per lock."""
+    bench = Bench(dut, seed=16)
+    await bench.start()
+    conn = 40
+    activate(bench, conn, ordered=True)
+
+    # Three pulls wait for redelivery, twelve NACKs follow with the lowest RSN last
+    waits = [{"rsn": 50 + i, "op": OP_PULL, "state": TTT_RNR_WAIT} for i in range(3)]
+    nacks = [{"rsn": 31 - i, "state": TTT_NACKED} for i in range(12)]
+    held_specs = [{"rsn": 60 + i, "state": TTT_HELD} for i in range(13)]
+    idx = build_targets(bench, conn, waits + nacks + held_specs, 300)
+    wait_idx, nack_idx, held_idx = idx[:3], idx[3:15], idx[15:]
+    for order, link in ((wait_idx, "work_next"), (nack_idx, "nack_next"),
+                        (held_idx, "work_next")):
+        for a, b in zip(order, order[1:]):
+            entry = bench.ttt.get(a)
+            entry[link] = b
+            bench.ttt.put(a, entry)
+    for position, i in enumerate(nack_idx):
+        entry = bench.ttt.get(i)
+        entry["dyn"]["nack_kind"] = NK_RNR if position in (3, 11) else NK_CIE
+        bench.ttt.put(i, entry)
+    ctx = bench.context(conn)
+    ctx["txn"]["target_rnr_q"] = {"head": wait_idx[0], "tail": wait_idx[-1], "valid": 1}
+    ctx["rcv"]["nack"] = {"head": nack_idx[0], "tail": nack_idx[-1], "valid": 1}
+    ctx["rcv"]["next_dlv_rsn"] = 60
+    ctx["rcv"]["held"] = {"head": held_idx[0], "tail": held_idx[-1], "valid": 1}
+    ctx["rcv"]["held_tail_rsn"] = 72
+    plan = {"itt": [], "ttt": idx, "descs": []}
+
+    since = bench.cycle
+    bench.held_q.append(conn)
+    await bench.settle()
+    rcv = bench.context(conn)["rcv"]
+    reads = steps_per_lock(bench, conn, plan, since)
+    cocotb.log.info("scan of 15 entries: reads per lock %s", reads)
+    assert rcv["rnr_blocked"] and rcv["rnr_blocked_rsn"] == 20, \
+        f"blocked {rcv['rnr_blocked']} at RSN {rcv['rnr_blocked_rsn']}"
+    assert not bench.dlv
+    assert len(reads) >= 2 and max(reads) <= 8 and sum(reads) >= 15, f"reads per lock {reads}"
+
+    # With nothing waiting, the scan clears the block and the held entries go out in order
+    for i in nack_idx:
+        entry = bench.ttt.get(i)
+        entry["dyn"]["nack_kind"] = NK_CIE
+        bench.ttt.put(i, entry)
+    for i in wait_idx:
+        entry = bench.ttt.get(i)
+        entry["dyn"]["state"] = TTT_PULL_QUEUED
+        bench.ttt.put(i, entry)
+    bench.context(conn)["txn"]["target_rnr_q"] = {"head": 0, "tail": 0, "valid": 0}
+    since = bench.cycle
+    bench.held_q.append(conn)
+    await bench.settle()
+    rcv = bench.context(conn)["rcv"]
+    reads = steps_per_lock(bench, conn, plan, since)
+    cocotb.log.info("scan of 12 entries and 13 held entries: reads per lock %s", reads)
+    assert not rcv["rnr_blocked"]
+    assert [d["rsn"] for d in bench.dlv] == list(range(60, 73)), \
+        f"delivered {[d['rsn'] for d in bench.dlv]}"
+    assert rcv["next_dlv_rsn"] == 73 and not rcv["held"]["valid"]
+    assert len(reads) >= 4 and max(reads) <= 8 and sum(reads) >= 25, f"reads per lock {reads}"
+    assert not bench.errors
+
+
 # Timer fires
 
 
