@@ -148,10 +148,11 @@ module isz_rx_intake #(
     type_known = 1'b1;
     case (data_view.ptype)
       PT_PUSH, PT_PULL_REQ: begin
-        need.dlv  = 1'b1;
-        need.held = 1'b1;
-        need.wake = 1'b1;
-        need.arm  = 1'b1;
+        need.dlv     = 1'b1;
+        need.held    = 1'b1;
+        need.wake    = 1'b1;
+        need.arm     = 1'b1;
+        need.reclaim = 1'b1;
       end
       PT_PULL_DATA: begin
         need.cpl  = 1'b1;
@@ -159,9 +160,10 @@ module isz_rx_intake #(
         need.arm  = 1'b1;
       end
       PT_RESYNC: begin
-        need.held = 1'b1;
-        need.wake = 1'b1;
-        need.arm  = 1'b1;
+        need.held    = 1'b1;
+        need.wake    = 1'b1;
+        need.arm     = 1'b1;
+        need.reclaim = 1'b1;
       end
       PT_NACK: begin
         need.rue  = 1'b1;
@@ -191,6 +193,7 @@ module isz_rx_intake #(
     admitted.ext          = parsed_ext;
     admitted.rx_time      = parsed_rx_time;
     admitted.ack_deadline = now + time_t'(params.ack_timeout_ns);
+    admitted.reclaim_deadline = now + time_t'(params.reclaim_timeout_ns);
     admitted.rtt_partial  = parsed_rx_time[T1_W-1:0] - ack_view.echo_t1;
     admitted.delay_ns     = 32'(data_view.delay) * 32'd1000;
     admitted.need         = need;

@@ -14,6 +14,7 @@ package isz_rx_pkg;
     logic rue;
     logic wake;
     logic arm;
+    logic reclaim;
   } rx_need_t;
 
   // Received header with the arithmetic that needs no context
@@ -24,6 +25,7 @@ package isz_rx_pkg;
     hdr_eack_ext_t ext;
     time_t         rx_time;
     time_t         ack_deadline;
+    time_t         reclaim_deadline;
     t1_t           rtt_partial;
     logic [31:0]   delay_ns;
     rx_need_t      need;
@@ -118,6 +120,8 @@ package isz_rx_pkg;
     logic                      arm_valid;
     timer_kind_e               arm_kind;
     time_t                     arm_deadline;
+    logic                      reclaim_arm;
+    time_t                     reclaim_deadline;
     cnt_evt_t                  cnt;
     logic                      errq_valid;
     errq_entry_t               errq;

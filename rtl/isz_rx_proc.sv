@@ -692,16 +692,25 @@ module isz_rx_proc #(
   isz_rue_pkg::rue_evt_t                   rue_in;
   wake_t                                   wake_in;
   arm_t                                    arm_in;
+  arm_t                                    reclaim_in;
+  arm_t                                    ack_arm;
+  arm_t                                    reclaim_arm;
+  logic                                    ack_arm_valid;
+  logic                                    reclaim_arm_valid;
+  logic                                    pick_reclaim;
+  logic                                    reclaim_stalled;
   fu_evt_t                                 fu_out;
   logic                                    held_push_ready;
   logic                                    fu_push_ready;
   logic                                    rue_push_ready;
   logic                                    wake_push_ready;
   logic                                    arm_push_ready;
+  logic                                    reclaim_push_ready;
   logic                  [OUT_LEVEL_W-1:0] held_level;
   logic                  [OUT_LEVEL_W-1:0] rue_level;
   logic                  [OUT_LEVEL_W-1:0] wake_level;
   logic                  [OUT_LEVEL_W-1:0] arm_level;
+  logic                  [OUT_LEVEL_W-1:0] reclaim_level;
 
   always_comb begin
     fu_in.conn       = d_conn;
@@ -723,6 +732,10 @@ module isz_rx_proc #(
     arm_in.id        = {d_conn, d_act.arm_kind};
     arm_in.cancel    = 1'b0;
     arm_in.deadline  = d_act.arm_deadline;
+
+    reclaim_in.id       = {d_conn, TK_RECLAIM};
+    reclaim_in.cancel   = 1'b0;
+    reclaim_in.deadline = d_act.reclaim_deadline;
   end
 
   isz_fifo #(
@@ -798,11 +811,37 @@ module isz_rx_proc #(
       .s_valid(d_out && d_act.arm_valid),
       .s_ready(arm_push_ready),
       .s_data (arm_in),
-      .m_valid(arm_valid),
-      .m_ready(arm_ready),
-      .m_data (arm),
+      .m_valid(ack_arm_valid),
+      .m_ready(arm_ready && !pick_reclaim),
+      .m_data (ack_arm),
       .level  (arm_level)
   );
+
+  // Reclaim timers have their own queue, because one packet can arm both timers
+  isz_fifo #(
+      .T    (arm_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_reclaim_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(d_out && d_act.reclaim_arm),
+      .s_ready(reclaim_push_ready),
+      .s_data (reclaim_in),
+      .m_valid(reclaim_arm_valid),
+      .m_ready(arm_ready && pick_reclaim),
+      .m_data (reclaim_arm),
+      .level  (reclaim_level)
+  );
+
+  // Keep a stalled reclaim arm on the port until it is taken
+  assign pick_reclaim = reclaim_arm_valid && (!ack_arm_valid || reclaim_stalled);
+  assign arm_valid    = ack_arm_valid || reclaim_arm_valid;
+  assign arm          = pick_reclaim ? reclaim_arm : ack_arm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reclaim_stalled <= 1'b0;
+    else reclaim_stalled <= pick_reclaim && !arm_ready;
+  end
 
   // Reserve output slots from intake until release
   reserve_t reserved_dlv;
@@ -811,6 +850,7 @@ module isz_rx_proc #(
   reserve_t reserved_rue;
   reserve_t reserved_wake;
   reserve_t reserved_arm;
+  reserve_t reserved_reclaim;
   reserve_t dlv_credits;
   reserve_t cpl_credits;
   rx_need_t take;
@@ -827,6 +867,7 @@ module isz_rx_proc #(
       reserved_rue  <= '0;
       reserved_wake <= '0;
       reserved_arm  <= '0;
+      reserved_reclaim <= '0;
       dlv_credits   <= reserve_t'(CREDITS);
       cpl_credits   <= reserve_t'(CREDITS);
     end else begin
@@ -836,6 +877,7 @@ module isz_rx_proc #(
       reserved_rue  <= reserved_rue + reserve_t'(take.rue) - reserve_t'(give.rue);
       reserved_wake <= reserved_wake + reserve_t'(take.wake) - reserve_t'(give.wake);
       reserved_arm  <= reserved_arm + reserve_t'(take.arm) - reserve_t'(give.arm);
+      reserved_reclaim <= reserved_reclaim + reserve_t'(take.reclaim) - reserve_t'(give.reclaim);
       dlv_credits   <= dlv_credits + reserve_t'(rxd_credit) - reserve_t'(rxd_valid);
       cpl_credits   <= cpl_credits + reserve_t'(rxc_credit) - reserve_t'(rxc_valid);
     end
@@ -848,6 +890,7 @@ module isz_rx_proc #(
     room.rue  = reserve_t'(rue_level) + reserved_rue < reserve_t'(OUT_DEPTH);
     room.wake = reserve_t'(wake_level) + reserved_wake < reserve_t'(OUT_DEPTH);
     room.arm  = reserve_t'(arm_level) + reserved_arm < reserve_t'(OUT_DEPTH);
+    room.reclaim = reserve_t'(reclaim_level) + reserved_reclaim < reserve_t'(OUT_DEPTH);
   end
 
 `ifndef SYNTHESIS
@@ -864,14 +907,15 @@ module isz_rx_proc #(
   assert property (@(posedge clk) disable iff (!rst_n)
       d_out |-> (!d_act.held_valid || held_push_ready) &&
                 (!d_act.rue_valid || rue_push_ready) && (!d_act.wake_valid || wake_push_ready) &&
-                (!d_act.arm_valid || arm_push_ready));
+                (!d_act.arm_valid || arm_push_ready) &&
+                (!d_act.reclaim_arm || reclaim_push_ready));
 
   a_delivery_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       d_out |-> (!d_act.dlv_valid || d_need.dlv) && (!d_act.cpl_valid || d_need.cpl) &&
                 (!d_act.held_valid || d_need.held) &&
                 (!d_act.rue_valid || d_need.rue) && (!d_act.wake_valid || d_need.wake) &&
-                (!d_act.arm_valid || d_need.arm));
+                (!d_act.arm_valid || d_need.arm) && (!d_act.reclaim_arm || d_need.reclaim));
 
   c_follow_up_skipped :
   cover property (@(posedge clk) disable iff (!rst_n) d_out && d_act.fu_valid && !fu_push_ready);

@@ -342,6 +342,9 @@ module isz_rx_recv (
       act.map_idx                      = ttt_alloc_idx;
       act.ctx.txn.ttt_count            = ctx.txn.ttt_count + 1'b1;
       act.ctx.txn.ttt_list.tail        = ttt_alloc_idx;
+      // The first entry of an empty connection starts the reclaim timer
+      act.reclaim_arm                  = !ctx.txn.ttt_list.valid && !ctx.txn.itt_list.valid;
+      act.reclaim_deadline             = evt.reclaim_deadline;
       act.ctx.txn.ttt_list.valid       = 1'b1;
       if (ctx.txn.ttt_list.valid) begin
         act.ttt_links[0].valid                 = 1'b1;

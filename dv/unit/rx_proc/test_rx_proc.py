@@ -73,7 +73,10 @@ async def rx_unordered_push(dut):
     assert ctx["rcv"]["echo_t1"] == 509
     assert ctx["txn"]["ttt_count"] == 10
     assert ctx["txn"]["ttt_list"]["valid"] == 1
-    assert [a["id"] & 3 for a in tb.out["arm"]] == [E["TK_ACK"]]
+    assert sorted(a["id"] & 3 for a in tb.out["arm"]) == sorted([E["TK_ACK"], E["TK_RECLAIM"]])
+    reclaim = [a for a in tb.out["arm"] if a["id"] & 3 == E["TK_RECLAIM"]][0]
+    assert reclaim["id"] >> 2 == 1
+    assert 50_000 < reclaim["deadline"] - tb.now() <= 100_000, "reclaim deadline"
 
     # Walk the TTT list
     idx = ctx["txn"]["ttt_list"]["head"]
