@@ -79,6 +79,8 @@ package isz_pkg;
   localparam int CODE_W = 8;
   localparam int DELAY_W = 16;
   localparam int ATTEMPT_W = 3;
+  // RNR retries of one push, kept below the attempt space so an attempt number never wraps
+  localparam int RNR_RETRY_LIMIT = 7;
   localparam int GEN_W = 8;
   localparam int RETX_W = 4;
   localparam int TKIND_W = 2;

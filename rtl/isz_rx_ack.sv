@@ -99,7 +99,7 @@ module isz_rx_ack (
             act.ctx.peer.retry_psn     = nack.psn;
             act.ctx.peer.retry_attempt = nack.attempt;
 
-            if (nack.nack_kind == NK_RNR) begin
+            if (nack.nack_kind == NK_RNR && nack.attempt != attempt_t'(RNR_RETRY_LIMIT)) begin
               act.itt_entry.data.dyn.state = ITT_RNR_WAIT;
               act.itt_entry.data.dyn.due   = cls.rnr_deadline[T1_W-1:0];
               // Arm only for an empty queue, because the queue is served from its head
@@ -111,9 +111,10 @@ module isz_rx_ack (
               act.sample.t1                = nack.t1;
               act.sample.rx_time           = evt.rx_time[T1_W-1:0];
             end else begin
+              // CIE, or RNR on the last attempt, ends the push with a resync
               act.itt_entry.data.dyn.state  = ITT_RESYNC_WAIT;
-              act.itt_entry.data.dyn.status = ST_CIE;
-              act.itt_entry.data.dyn.code   = nack.code;
+              act.itt_entry.data.dyn.status = nack.nack_kind == NK_CIE ? ST_CIE : ST_RETRY_EXHAUSTED;
+              act.itt_entry.data.dyn.code   = nack.nack_kind == NK_CIE ? nack.code : '0;
               act.itt_entry.data.dyn.due    = now_t1;
               act.wake_valid                = 1'b1;
             end
