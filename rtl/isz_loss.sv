@@ -153,8 +153,10 @@ module isz_loss #(
   logic      [        1:0] in_flight;
   logic                    room;
 
-  // Every event may push once to each FIFO when it releases
-  assign room = init_done && in_flight < 2'd2 && 2'(requeue_level) + in_flight < 2'(OUT_DEPTH) &&
+  // Every event may push once to each FIFO when it releases. An event taken from the re-queue
+  // frees its own place there, or two re-queued walks in flight would lock the queue full.
+  assign room = init_done && in_flight < 2'd2 &&
+      3'(requeue_level) + 3'(in_flight) < 3'(OUT_DEPTH) + 3'(requeue_valid) &&
       2'(wake_level) + in_flight < 2'(OUT_DEPTH) && 2'(arm_level) + in_flight < 2'(OUT_DEPTH) &&
       2'(reclaim_level) + in_flight < 2'(OUT_DEPTH);
 
