@@ -357,8 +357,8 @@ module isz_txn_reclaim #(
   logic check_expired;
   logic last_cancel;
 
-  // Loss recovery sets RECLAIMING when a resync reaches its limit, and nothing else leaves a
-  // connection RECLAIMING without a walk queued, so a start finds it ACTIVE or RECLAIMING
+  // A reclaim request comes from loss recovery, which has already set RECLAIMING to stop
+  // traffic. A teardown is refused in that state, so this request is the connection's only walk.
   logic start_open;
 
   assign start_open = gnt_ctx.ctl.state == CONN_ACTIVE || gnt_ctx.ctl.state == CONN_RECLAIMING;

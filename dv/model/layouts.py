@@ -23,6 +23,8 @@ STATUS_NAMES = {
 
 RSP_SUCCESS = 0
 RSP_RNR = 1
+# RNR retries of one push; the NACK of the last attempt ends the push
+RNR_RETRY_LIMIT = 7
 RSP_CIE = 2
 
 # Packet types and NACK kinds

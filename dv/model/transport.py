@@ -79,6 +79,9 @@ class Connection:
     lowest_open_rsn: int = 0
     last_first_rsn: int = None
     redelivery_order: list = field(default_factory=list)
+    may_give_up: bool = False
+    tearing_down: bool = False
+    reclaimed_from: int = None
 
 
 class Model:
@@ -97,6 +100,7 @@ class Model:
         self.open_ttt = {}
         self.progress = 0
         self.allow_give_up = False
+        self.stale_answers = {}
         self.errors = []
         self.error_kinds = {}
 
@@ -147,8 +151,30 @@ class Model:
         self.check(not open_txns, f"{inst}:{conn} set up with transactions open")
         self.conns[(inst, conn)] = Connection(inst, conn, lay.CONN_ACTIVE, bool(ordered), peer_id, peer_inst)
 
+    def tearing_down(self, inst, conn):
+        """A teardown command is on its way: open transactions may complete TORN_DOWN."""
+        self.connection(inst, conn).tearing_down = True
+
     def tear_down(self, inst, conn):
-        self.connection(inst, conn).state = lay.CONN_IDLE
+        c = self.connection(inst, conn)
+        c.state = lay.CONN_IDLE
+        c.tearing_down = True
+        self.close_deliveries(inst, conn)
+
+    def reclaimed(self, inst, conn):
+        """The connection's reclaim walk has ended and left it in ERROR."""
+        self.connection(inst, conn).state = lay.CONN_ERROR
+        self.close_deliveries(inst, conn)
+
+    def may_give_up(self, inst, conn):
+        """Let the connection's transactions end in RETRY_EXHAUSTED or RECLAIMED, as on a
+        connection whose packets the network drops."""
+        self.connection(inst, conn).may_give_up = True
+
+    def close_deliveries(self, inst, conn):
+        """Deliveries of a torn-down or reclaimed connection still with the ULP turn stale."""
+        for key in [k for k, t in self.open_ttt.items() if k[0] == inst and t.target == (inst, conn)]:
+            del self.open_ttt[key]
 
     def reset(self, inst):
         """Forget every connection and transaction of an instance after a block reset."""
@@ -273,14 +299,22 @@ class Model:
     # Answers
 
     def answer(self, inst, conn, txn, rsp, now_ns):
+        """Record an answer; False for a stale one, which the block drops."""
         c = self.connection(inst, conn)
         last = txn.deliveries[-1]
+        if self.open_ttt.get((inst, last.ttt_idx)) is not txn and c.state != lay.CONN_ACTIVE:
+            self.stale_answers[inst] = self.stale_answers.get(inst, 0) + 1
+            return False
         self.check(self.open_ttt.get((inst, last.ttt_idx)) is txn,
                    f"answer for {txn.name()}: delivery not open")
         del self.open_ttt[(inst, last.ttt_idx)]
         answer = Answer(rsp.kind, now_ns, rsp.rnr_delay, rsp.code, rsp.handle, rsp.length)
         txn.answers.append(answer)
-        if rsp.kind == lay.RSP_RNR:
+        rnr_answers = sum(1 for a in txn.answers if a.kind == lay.RSP_RNR)
+        if rsp.kind == lay.RSP_RNR and txn.op == lay.OP_PUSH and rnr_answers > lay.RNR_RETRY_LIMIT:
+            # The NACK of the last attempt ends the push with a resync
+            txn.expected = (lay.ST_RETRY_EXHAUSTED, 0, txn.length)
+        elif rsp.kind == lay.RSP_RNR:
             txn.waiting_redelivery = True
             c.redelivery_order.append(txn)
         elif rsp.kind == lay.RSP_CIE:
@@ -289,6 +323,7 @@ class Model:
             txn.expected = (lay.ST_SUCCESS, 0, txn.length)
         else:
             txn.expected = (lay.ST_SUCCESS, 0, rsp.length)
+        return True
 
     # Completions
 
@@ -306,7 +341,19 @@ class Model:
             self.check(cpl.tag == txn.tag, f"{where}: tag {cpl.tag:#06x}, request {txn.tag:#06x}")
         self.check(cpl.op == txn.op, f"{where}: op {cpl.op}, request {txn.op}")
         status_name = lay.STATUS_NAMES.get(cpl.status, str(cpl.status))
-        if txn.expected is None:
+        c = self.connection(inst, cpl.conn)
+        give_up = cpl.status in (lay.ST_RETRY_EXHAUSTED, lay.ST_RECLAIMED)
+        if not txn.not_active and c.reclaimed_from is not None:
+            self.check(cpl.status == lay.ST_RECLAIMED, f"{where}: {txn.name()} completed with "
+                       f"{status_name} after rsn {c.reclaimed_from} completed RECLAIMED")
+        if cpl.status == lay.ST_RECLAIMED and c.reclaimed_from is None:
+            c.reclaimed_from = cpl.rsn
+        torn_down = c.tearing_down and cpl.status == lay.ST_TORN_DOWN
+        if (c.may_give_up and give_up or torn_down) and not txn.not_active:
+            # A dropped ACK or a teardown can turn any outcome into a give-up
+            self.check(cpl.code == 0, f"{where}: code {cpl.code} with {status_name}")
+            self.check(cpl.length == txn.length, f"{where}: length {cpl.length}, request {txn.length}")
+        elif txn.expected is None:
             give_up = cpl.status in (lay.ST_RETRY_EXHAUSTED, lay.ST_RECLAIMED, lay.ST_TORN_DOWN)
             self.check(give_up and self.allow_give_up, f"{where}: {txn.name()} completed with "
                        f"{status_name} before any final answer")

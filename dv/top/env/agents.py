@@ -191,8 +191,11 @@ class Target:
             self.stale_answered += 1
             return
         self.answered += 1
-        self.model.answer(self.name, item.dlv.conn, item.txn, rsp, loop.now_ns())
-        if rsp.kind == lay.RSP_SUCCESS and item.dlv.op == lay.OP_PUSH:
+        live = self.model.answer(self.name, item.dlv.conn, item.txn, rsp, loop.now_ns())
+        if not live:
+            # An answer to a torn-down or reclaimed connection, which the block drops
+            self.stale_answered += 1
+        elif rsp.kind == lay.RSP_SUCCESS and item.dlv.op == lay.OP_PUSH:
             self.wire.on_push_success(item.txn)
         fifo = self.fifos.get(item.dlv.conn)
         if fifo:
