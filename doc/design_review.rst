@@ -200,3 +200,57 @@ needed a fix.
        its retransmit count and delays the next resend without a rate cut.
        A refused resync is handled the same way.
      - planned: test_ordered_loss_behind_rnr
+
+Review of the reclaim paths
+---------------------------
+
+These cases were found in the RTL after the first top-level runs. Each is
+fixed in the RTL and covered by a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Every packet of a connection is dropped one way. Its resync reaches
+       the retransmit limit, the connection goes to ERROR, and its
+       transactions, descriptors, ITT and TTT entries and timers are never
+       returned, because no reclaim walk starts.
+     - High
+     - Loss recovery sets RECLAIMING and sends a reclaim request to the
+       walk, which bumps the generation, writes ``EQ_RECLAIMED``, completes
+       the open transactions with ``ST_RECLAIMED`` and frees the rest.
+     - test_reclaim ``test_retransmit_limit_reclaim``, dv/unit/loss
+       ``loss_retry_limit``
+   * - 2
+     - The initiator of a connection is torn down or reset while its peer
+       holds TTT entries (with the ULP, NACKED, holding pull data). The
+       target never arms its reclaim timer, so the entries stay for ever.
+     - High
+     - The receive processor arms ``TK_RECLAIM`` for the first TTT entry of
+       an empty connection, as the request path does for the first ITT
+       entry.
+     - test_reclaim ``test_target_reclaim``, dv/unit/rx_proc
+       ``rx_unordered_push``
+   * - 3
+     - An ordered connection has more than 8 entries on its NACK and RNR
+       lists. The held-list walk reads up to 16 of them, and then up to 8
+       held entries, under one lock, past the context store's bound of 8.
+     - Medium
+     - The walk stops after 8 reads, releases the lock and resumes before
+       any other held-list walk, keeping its place and what it found.
+     - dv/unit/txn ``held_walk_long_lists``
+   * - 4
+     - A push is answered RNR eight times. The 3-bit attempt number wraps,
+       so a late NACK of attempt n matches attempt n + 8 and starts a retry
+       the target refuses.
+     - Medium
+     - A push is retried at most 7 times after RNR. An RNR NACK of attempt
+       7 completes it with ``ST_RETRY_EXHAUSTED`` and a resync, so an
+       attempt number never repeats.
+     - test_reclaim ``test_rnr_retry_limit``

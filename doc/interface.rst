@@ -1009,6 +1009,12 @@ On an RNR NACK the initiator raises the attempt of the push and resends it,
 with ``retry`` set and the new attempt, no earlier than ``delay`` µs after
 the NACK arrived. The retry needs a new descriptor.
 
+A push is retried at most 7 times after RNR, so its attempts run from 0 to 7
+and an attempt number never repeats within one push. An RNR NACK of attempt
+7 is not retried. The push then completes with ``ST_RETRY_EXHAUSTED``, and a
+resync for its PSN closes the NACKED entry at the target, as after a CIE
+NACK. The target sees the request at most 8 times.
+
 The target accepts a retry only if the entry for its PSN is NACKED for RNR
 and the retry's attempt is exactly the NACKed attempt plus one. It then
 takes the entry off the NACK list, delivers the request again with ``retry``
@@ -1100,8 +1106,12 @@ bit (and on the data window the acknowledged bit) without delivering the
 request. On an ordered connection the resync's RSN is skipped in delivery
 order. A resync is resent like any packet until the PSN is reported
 acknowledged (on the request window, received). A resync that itself
-reaches the retransmit limit starts a reclaim of the connection, which then
-ends in the ERROR state (see `Connections`_).
+reaches the retransmit limit writes ``EQ_RESYNC_FAILED`` and starts a reclaim
+of the connection, which then ends in the ERROR state (see `Connections`_).
+The connection reads RECLAIMING from that moment, so it sends nothing more
+and takes no new request. Transactions that already completed with
+``ST_RETRY_EXHAUSTED`` are not completed again, and every other outstanding
+transaction of the connection completes with ``ST_RECLAIMED``.
 
 .. list-table:: Resync at the receiver
    :header-rows: 1
@@ -1162,8 +1172,9 @@ of any order, and gets no RSN.
      - Push: an ``NK_CIE`` NACK arrives. Pull: pull data with a nonzero code
        arrives.
    * - ``ST_RETRY_EXHAUSTED``
-     - Its push or pull request reaches the retransmit limit, or a resync
-       of its pull data arrives first.
+     - Its push or pull request reaches the retransmit limit, its push is
+       answered RNR on attempt 7, or a resync of its pull data arrives
+       first.
    * - ``ST_RECLAIMED``, ``ST_TORN_DOWN``
      - The connection is reclaimed or torn down first.
    * - ``ST_NOT_ACTIVE``
@@ -1272,6 +1283,9 @@ A connection is reclaimed when its oldest outstanding ITT entry (counted
 from acceptance of the request) or TTT entry (counted from the arrival) has
 been outstanding for ``reclaim_timeout_ns``. The reclaim starts no earlier
 than that and at most 1 µs later, and it writes an ``EQ_RECLAIMED`` entry.
+This holds for a connection that only serves as a target too, so the TTT
+entries of a peer that has gone (with the ULP, NACKED, held, or holding
+pull data) are returned to the pool.
 
 Deliveries already offered to the ULP when a connection is torn down or
 reclaimed are still offered, and their answers are then dropped as stale.

@@ -77,7 +77,9 @@ Lists
    context (``list_t``). Appending writes the link group of the old tail
    and the context. Popping reads the head entry for its link. No unit
    walks more than 8 entries under one lock. A walk that has more to do
-   re-queues its own event.
+   re-queues its own event. The held-list walk instead resumes before any
+   other held-list walk and keeps its place in the scan, so no other walk
+   of the connection acts on half a scan.
 
 Pools
 -----
@@ -254,19 +256,25 @@ Received header (``isz_rx_proc``)
    re-acknowledged, and new arrivals set the received bit, allocate a TTT
    entry (appended to the TTT list, its index written to the PSN map at
    ``(conn, window, psn mod window)``) and are delivered, held, or dropped
-   by the ordered-delivery rule. Pull data checks the ITT entry (connection,
-   RSN, state) and marks it received. An unordered pull completes at once.
-   ACKs update the PEER segment, the RACK time and RTT, clear
-   ``tx_blocked`` and wake the scheduler, send one rate event and queue one
-   follow-up. NACKs act on the ITT entry whose index, RSN and attempt they
-   echo.
+   by the ordered-delivery rule. The first TTT entry of a connection whose
+   ITT and TTT lists are empty arms ``TK_RECLAIM`` for its arrival time
+   plus ``reclaim_timeout_ns``. This arm has its own output queue, because
+   the same packet can also arm the ACK timer. Pull data checks the ITT
+   entry (connection, RSN, state) and marks it received. An unordered pull
+   completes at once. ACKs update the PEER segment, the RACK time and RTT,
+   clear ``tx_blocked`` and wake the scheduler, send one rate event and
+   queue one follow-up. NACKs act on the ITT entry whose index, RSN and
+   attempt they echo. An RNR NACK of attempt 7 is handled like a CIE NACK,
+   with status ``ST_RETRY_EXHAUSTED``.
 
 ACK follow-up (``isz_loss``)
    Walk the send-order list from its head: free every descriptor the peer
    reports received (acknowledged for a retry or resync, or matched by the
    retry report), move a lost one to the retransmit list, and stop at the
    first one that is neither, arming the retransmit timer for the moment it
-   becomes lost. Then call the completion walk and release.
+   becomes lost. Then call the completion walk and release. A resync past
+   the retransmit limit sets RECLAIMING and sends a reclaim request to
+   ``isz_txn``, which bumps the generation when its walk starts.
 
 Completion walk (``isz_txn``)
    From the ITT list head, complete a push whose PSN the peer
@@ -298,17 +306,19 @@ Connection command (``isz_regs``)
 Teardown and reclaim walk (``isz_txn``)
    The walk takes teardown requests, reclaim requests from ``isz_loss`` and
    reclaim timer fires in turn. ``isz_txn`` arms ``TK_RECLAIM`` when it
-   allocates the first ITT entry of a connection whose ITT and TTT lists are
-   empty, for the entry's start time plus ``reclaim_timeout_ns``. A fire on
-   an ACTIVE connection reads the heads of the ITT and TTT lists. If either
-   has been outstanding for ``reclaim_timeout_ns``, the reclaim starts, and
-   otherwise the timer is re-armed for the head that is due first. A reclaim
-   sets RECLAIMING, bumps the generation and writes ``EQ_RECLAIMED``. Each
-   acquire then takes up to 8 entries off the ITT list, the TTT list, the
-   send-order list and the retransmit list, in that order. An ITT entry not
-   yet reported is completed with ``ST_TORN_DOWN`` or ``ST_RECLAIMED`` and
-   freed, with a pull credit for a pull. A TTT entry is written ``TTT_FREE``
-   and then freed. A descriptor is freed. A walk with entries left re-queues
-   itself. Once the lists are empty, the walk cancels the four timers, clears
-   the lists and flags in SND, RCV and TXN, and sets IDLE after a teardown or
-   ERROR after a reclaim.
+   allocates the first ITT entry of a connection whose ITT and TTT lists
+   are empty, for the entry's start time plus ``reclaim_timeout_ns``, and
+   the receive processor does the same for the first TTT entry. A reclaim
+   request finds the connection ACTIVE, or RECLAIMING as loss recovery left
+   it. A fire on an ACTIVE connection reads the heads of the ITT and TTT
+   lists. If either has been outstanding for ``reclaim_timeout_ns``, the
+   reclaim starts, and otherwise the timer is re-armed for the head that is
+   due first. A reclaim sets RECLAIMING, bumps the generation and writes
+   ``EQ_RECLAIMED``. Each acquire then takes up to 8 entries off the ITT
+   list, the TTT list, the send-order list and the retransmit list, in that
+   order. An ITT entry not yet reported is completed with ``ST_TORN_DOWN``
+   or ``ST_RECLAIMED`` and freed, with a pull credit for a pull. A TTT
+   entry is written ``TTT_FREE`` and then freed. A descriptor is freed. A
+   walk with entries left re-queues itself. Once the lists are empty, the
+   walk cancels the four timers, clears the lists and flags in SND, RCV and
+   TXN, and sets IDLE after a teardown or ERROR after a reclaim.
