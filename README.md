@@ -48,21 +48,23 @@ SystemVerilog for one clock near 400 MHz on ASAP7.
 The documents in `doc/` give the details: `interface.rst` is the
 specification of everything seen at the ports, `microarchitecture.rst`
 describes the units, `rate_update.rst` the rate arithmetic,
-`design_review.rst` the review findings and their tests, and `models.rst` the
-protocol models.
+`design_review.rst` the review findings and their tests, `models.rst` the
+protocol models and `formal.rst` the proofs of the common parts.
 
 ## Building and testing
 
 The test command, which `.ci/run` calls, is
 
 ```
-make lint elab test
+make -k lint elab test formal mutants
 ```
 
 `.ci/run` installs the Python packages it needs (cocotb 2.1, cocotbext-axi,
 pytest, pytest-xdist) and the system packages that may be missing. Verilator,
-slang and Yosys are expected on the machine. `make model` runs the rumur
-models (outside CI) and `make synth` the Yosys and OpenSTA run on ASAP7
+slang, Yosys, SymbiYosys, eqy and bitwuzla are expected on the machine.
+`make coverage` runs every test again with coverage counting (outside CI,
+because it takes far longer than the other targets), `make model` runs the
+rumur models (outside CI) and `make synth` the Yosys and OpenSTA run on ASAP7
 (outside CI).
 
 | target | what it does |
@@ -72,7 +74,9 @@ models (outside CI) and `make synth` the Yosys and OpenSTA run on ASAP7
 | `test` | unit testbenches in `dv/unit/` and top-level tests in `dv/top/` |
 | `model` | rumur models in `model/` |
 | `synth` | synthesis and timing, results in `syn/README.rst` |
-| `mutants` | planted faults of `dv/mutants/mutants.rst` against their tests |
+| `formal` | SymbiYosys proofs of the common parts, properties in `formal/`, results in `doc/formal.rst` |
+| `coverage` | line and branch coverage of every test, summary in `build/coverage/summary.txt` |
+| `mutants` | planted faults of `dv/mutants/mutants.rst` for the units in `dv/mutants/enabled.txt`, four at a time, results written into the table |
 
 The 256-connection build used for layout is `syn/isz_transport_c256.sv`,
 which sets `CFG` to `isz_pkg::CFG_C256`. Everything else is the same
@@ -82,12 +86,15 @@ configuration struct.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| Timer lateness, 8,192 armed, 1,466 in one level-1 slot | 0 to 128 ns | 0 to 83 ns | `make test` (dv/unit/timer_wheel) |
+| Timer lateness, 8,192 armed, two level-1 slots of 2,816 at 12 per 32 ns slot | 0 to 128 ns | 0 to 79 ns | `make test` (dv/unit/timer_wheel) |
 | Rate-update error against the float reference | 1 LSB | 1 LSB | `make test` (dv/unit/rue) |
 | Context grant latency, idle: hit, clean miss, dirty miss | | 2, 3, 4 cycles | `make test` (dv/unit/ctx_store) |
 | Context store throughput under thrash, per slice | | 0.74 to 0.77 acquires per cycle | `make test` (dv/unit/ctx_store) |
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 166 s | `make model` |
 | Context-store pipeline model, 1 slice, 2 lines, 3 ports | no error, bounded grant | 23,860,188 states, 187 s, every grant within 16 cycles | `make model` |
+| Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs, 37 s | `make formal` |
+| Mutant rows of common, rue, loss and tx_sched | every row killed or proved equivalent | 10 killed, 1 equivalent, 195 to 219 s with 4 jobs | `make mutants` |
+| Line and branch coverage of the RTL | 90 % each | 97.6 % of lines (4,172 of 4,273), 97.4 % of branches (1,471 of 1,510), 39 min with 2 workers | `make coverage` |
 
 What each model leaves out is listed in `doc/models.rst`. The protocol model
 has one initiator and one target on one connection, a fault budget of two
@@ -112,8 +119,10 @@ Each line is a feature not yet built, a failing test or a missed target.
 | targets | Not yet measured: 100 Mpps per direction over 200,000 cycles at 2,048 connections, 99 % of paced packets within 64 ns at 90 % load, and 40 cycles from an ACK to the next transmit decision. |
 | error queue | `EQ_RESYNC_SENT` entries are not written. The 64 entries sit in flops. |
 | context size | The context is 1,843 bits against a budget of about 1,300, so the context SRAM is 3.8 Mbit at 2,048 connections. |
-| synthesis | `make synth` has run on both transport builds (1,160,889 cells at 256 connections, 1,308,445 at 2,048) and on the units, at the WC corner before placement. Every failing path goes through an unbuffered high-fanout driver, up to 6,656 macro pins on one RAM write mask, and with those drivers disabled the worst slack is +267.56 ps and +463.54 ps. `isz_ctx_store` is 457,888 cells because its line RAMs under 4,096 bits are built from cells and each port's release buffer uses 41 register-file macros. Before placement the timer wheel (WNS -5,557 ps) and the scheduler (-3,346 ps) fail on unbuffered high-fanout nets (see `syn/README.rst`). At 1.16 million cells, the 256-connection build is far past what a layout here can take. `make pnr` has not run. |
-| timer wheel | More than about 2,000 timers in one level-1 slot fire late. `isz_timer_wheel.sv` is 904 lines and not split. |
+| synthesis | `make synth` has run on both transport builds (1,160,889 cells at 256 connections, 1,308,445 at 2,048) and on the units, at the WC corner before placement. Every failing path goes through an unbuffered high-fanout driver, up to 6,656 macro pins on one RAM write mask, and with those drivers disabled the worst slack is +267.56 ps and +463.54 ps. `isz_ctx_store` is 457,888 cells because its line RAMs under 4,096 bits are built from cells and each port's release buffer uses 41 register-file macros. Before placement the timer wheel (WNS -5,564 ps at 2,048 connections, none failing at 256) and the scheduler (-3,346 ps) fail on unbuffered high-fanout nets (see `syn/README.rst`). At 1.16 million cells, the 256-connection build is far past what a layout here can take. `make pnr` has not run. |
+| timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot. At 2,944 in a level-1 slot, with re-arms, the cascade falls behind and timers fire late (329 ns when the test stopped on its errors). |
 | reset | Reset in mid-traffic and a run from random initial state are not yet tested at the top level. |
 | review cases | The second review's cases are built into the RTL (attempt numbers, PSN map, pull credits, retry receipt, order-wait NACK), but only the PSN map has a directed test (`dv/unit/rx_proc`, retry and resync lookup). `test_rnr_retry_limit` (`dv/top/test_reclaim.py`) runs one push to its RNR limit with duplicated and late NACKs. The pull-flood, slow-ULP and loss-behind-RNR tests are not yet written. |
-| sign-off | `coverage`, `formal` and `mutants` are not yet in CI. The mutant table is drawn and committed, and its rows have not all run. |
+| formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (10 k-induction proofs, see `doc/formal.rst`). The RAM wrappers, the reset synchronizer and every unit outside `rtl/common` have no proof, so the context store's lock ownership (at most one holder per connection) is not proved. |
+| coverage | `make coverage` runs outside CI, because it took 39 minutes with 2 workers. Its line figure counts Verilator's line points, which cover statements in `always` blocks and functions and case items, so continuous assignments are counted only through the ternaries they contain, and toggle and expression coverage are not measured. The generated reciprocal table `isz_rue_recip_rom.sv` is left out of the figures, because each of its 4,098 lines is a table entry (3,566 were read). The common parts reach only 71.7 % of lines, because their constant functions run at elaboration and never in simulation. Every test, the 4 known-issue tests among them, adds to the figures, and the figures of ctx_store, timer_wheel, rx_proc and txn will change with their rewrite (they were measured before the timer wheel was split into four modules). No test plan with cover points is written yet. The RTL has one cover property, in the receive processor, and it is hit. |
+| mutants | `make mutants` runs the 11 rows of common, rue, loss and tx_sched: 10 killed and M10 proved equivalent by eqy. The 17 rows of ctx_store, timer_wheel, rx_proc and txn were not run again while that RTL is rewritten and keep their last results, and the 2 register rows (M02, M11) have not run, because the top-level tests they need do not all pass. |
