@@ -667,6 +667,22 @@ async def held_walk_long_lists(dut):
     assert not bench.dlv
     assert len(reads) >= 2 and max(reads) <= 8 and sum(reads) >= 15, f"reads per lock {reads}"
 
+    # The blocker comes back and is answered, and the answer's walk moves the block to RSN 28
+    blocker = nack_idx[-1]
+    nack_idx = nack_idx[:-1]
+    bench.context(conn)["rcv"]["nack"]["tail"] = nack_idx[-1]
+    entry = bench.ttt.get(blocker)
+    entry["dyn"]["state"] = TTT_WITH_ULP
+    bench.ttt.put(blocker, entry)
+    bench.rsp_q.append(answer(bench, blocker, RSP_SUCCESS))
+    await bench.settle()
+    rcv = bench.context(conn)["rcv"]
+    assert rcv["rnr_blocked"] and rcv["rnr_blocked_rsn"] == 28, \
+        f"blocked {rcv['rnr_blocked']} at RSN {rcv['rnr_blocked_rsn']} after the blocker's answer"
+    assert not bench.dlv
+    idx = [i for i in idx if i != blocker]
+    plan = {"itt": [], "ttt": idx, "descs": []}
+
     # With nothing waiting, the scan clears the block and the held entries go out in order
     for i in nack_idx:
         entry = bench.ttt.get(i)
@@ -682,12 +698,12 @@ async def held_walk_long_lists(dut):
     await bench.settle()
     rcv = bench.context(conn)["rcv"]
     reads = steps_per_lock(bench, conn, plan, since)
-    cocotb.log.info("scan of 12 entries and 13 held entries: reads per lock %s", reads)
+    cocotb.log.info("scan of 11 entries and 13 held entries: reads per lock %s", reads)
     assert not rcv["rnr_blocked"]
     assert [d["rsn"] for d in bench.dlv] == list(range(60, 73)), \
         f"delivered {[d['rsn'] for d in bench.dlv]}"
     assert rcv["next_dlv_rsn"] == 73 and not rcv["held"]["valid"]
-    assert len(reads) >= 4 and max(reads) <= 8 and sum(reads) >= 25, f"reads per lock {reads}"
+    assert len(reads) >= 3 and max(reads) <= 8 and sum(reads) >= 24, f"reads per lock {reads}"
     assert not bench.errors
 
 
