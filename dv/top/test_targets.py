@@ -431,7 +431,9 @@ async def test_pacing(dut):
                         len(env.initiator("a").queue), await bus.read_ok(reg.ITT_LEVEL))
 
     # Measure each gap whose first packet left after the interval was known and whose
-    # second packet was waiting in the block by its pacing time
+    # second packet was waiting in the block by its pacing time. A packet's pacing time is
+    # taken as the connection's previous departure plus its interval, because the
+    # specification names no other reference.
     late_port = []
     late_t1 = []
     worst_gaps = []
