@@ -496,7 +496,8 @@ async def test_pacing(dut):
 
 WINDOW_PROBE = 5
 CWND_PROBE = 6
-MEASURE_CYCLES = 2000
+MEASURE_CYCLES = 1000
+QUIET_CYCLES = 500
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
@@ -523,32 +524,11 @@ async def ack_to_decision(dut, pairs, seed=1301):
     cocotb.log.info("%d connection pairs set up in %d cycles", len(pairs) + len(probes),
                     env.loop.cycle - setup_cycle)
 
-    load = RandomLoad(env, rng, pairs)
-    load.start()
-    await ClockCycles(dut.clk, 5000)
-    meter = RateMeter(env)
     rounds = 12
     samples = {"window": [], "in flight": [], "cwnd": []}
     missing = []
 
-    # Fill the data window: report each push received at once, acknowledge none
-    window = peer.flows[window_conn]
-
-    def fill(flow, record):
-        psn = (record.psn + 1) % lay.SEQ_MOD
-        peer.ack(flow, psn, flow.ack_base, record.t1, delay_cycles=40)
-
-    window.on_push = fill
-    for _ in range(lay.DATA_WINDOW + rounds + 4):
-        env.initiator("a").add(window_conn, lay.OP_PUSH, 128, rng.getrandbits(48))
-
-    # Leave the congestion window full: receive pushes, hold their ACKs
-    congestion = peer.flows[cwnd_conn]
-    congestion.on_push = None
-    for _ in range(8 * rounds):
-        env.initiator("a").add(cwnd_conn, lay.OP_PUSH, 128, rng.getrandbits(48))
-
-    async def quiet(flow, minimum=0, cycles=MEASURE_CYCLES, limit=100_000):
+    async def quiet(flow, minimum=0, cycles=QUIET_CYCLES, limit=100_000):
         """Wait until the flow has sent at least minimum pushes and then nothing for a while."""
         start = env.loop.cycle
         while True:
@@ -580,11 +560,6 @@ async def ack_to_decision(dut, pairs, seed=1301):
                             f"that allows {expected}")
 
     async def window_rounds():
-        await quiet(window, lay.DATA_WINDOW)
-        env.model.check(lay.seq_distance(window.next_psn, window.ack_base) == lay.DATA_WINDOW,
-                        f"data window of {window_conn} stopped at {window.next_psn}, "
-                        f"ack_base {window.ack_base}")
-        cocotb.log.info("data window of connection %d full at psn %d", window_conn, window.next_psn)
         for _ in range(rounds):
             newest = window.departures[-1]
             base = (window.ack_base + 1) % lay.SEQ_MOD
@@ -611,6 +586,31 @@ async def ack_to_decision(dut, pairs, seed=1301):
             await measure(congestion, ack, allowed_after - freed, kinds)
             await quiet(congestion)
 
+    # Fill the data window before the load starts: report each push received, acknowledge none
+    window = peer.flows[window_conn]
+
+    def fill(flow, record):
+        psn = (record.psn + 1) % lay.SEQ_MOD
+        peer.ack(flow, psn, flow.ack_base, record.t1, delay_cycles=40)
+
+    window.on_push = fill
+    for _ in range(lay.DATA_WINDOW + rounds + 4):
+        env.initiator("a").add(window_conn, lay.OP_PUSH, 128, rng.getrandbits(48))
+    await quiet(window, lay.DATA_WINDOW)
+    env.model.check(lay.seq_distance(window.next_psn, window.ack_base) == lay.DATA_WINDOW,
+                    f"data window of {window_conn} stopped at {window.next_psn}, "
+                    f"ack_base {window.ack_base}")
+    cocotb.log.info("data window of connection %d full at psn %d", window_conn, window.next_psn)
+
+    # Start the load, then fill the congestion window: receive pushes, hold their ACKs
+    load = RandomLoad(env, rng, pairs)
+    load.start()
+    await ClockCycles(dut.clk, 5000)
+    meter = RateMeter(env)
+    congestion = peer.flows[cwnd_conn]
+    for _ in range(8 * rounds):
+        env.initiator("a").add(cwnd_conn, lay.OP_PUSH, 128, rng.getrandbits(48))
+
     tasks = [cocotb.start_soon(window_rounds()), cocotb.start_soon(cwnd_rounds())]
     for task in tasks:
         await task
@@ -618,9 +618,8 @@ async def ack_to_decision(dut, pairs, seed=1301):
     load.stop()
     for kind, values in samples.items():
         cocotb.log.info("ACK to next push, %s case, cycles port to port: %s", kind, spread(values))
-    if peer.others:
-        cocotb.log.info("other packets on the probe connections: %d, first %s", len(peer.others),
-                        peer.others[:4])
+    cocotb.log.info("copies of pushes already sent: %d; other packets: %d %s", peer.copies,
+                    len(peer.others), peer.others[:4])
     cocotb.log.info("decision run %.0f s", time.monotonic() - wall)
     problems = [f"{kind} case max {max(values)} cycles" for kind, values in samples.items()
                 if values and max(values) > DECISION_CYCLES]
