@@ -552,6 +552,9 @@ async def ack_to_decision(dut, pairs, seed=1301):
         for index, kind in enumerate(kinds):
             if index < len(pushes):
                 samples[kind].append(pushes[index].cycle - ack_cycle)
+                cocotb.log.info("%s case on connection %d: ACK taken at cycle %d, psn %d sent %d "
+                                "cycles later", kind, flow.conn, ack_cycle, pushes[index].psn,
+                                samples[kind][-1])
             else:
                 missing.append(f"{kind} push {index + 1} of {len(kinds)} on connection "
                                f"{flow.conn} not sent within {MEASURE_CYCLES} cycles of the ACK")
@@ -637,7 +640,7 @@ KNOWN_ISSUES = {
     "test_pacing": "94.6 % of gaps within 64 ns of the pacing interval (p99 1,272 ns late), and "
                    "2,812 of 6,486 gaps up to 24 ns early",
     "test_ack_to_decision": "the context store's a_acquire_stable assertion stops the run after "
-                            "about 3,700 cycles of background load, before the first probe",
+                            "about 9,000 cycles of background load, before the first probe sample",
 }
 
 

@@ -113,7 +113,7 @@ Each line is a feature not yet built, a failing test or a missed target.
 | receive throughput | Pool reads in the receive processor issue only into an empty next stage, which removes a combinational loop through the pool arbiter and halves the rate of pull data and NACKs. |
 | throughput target | `test_throughput` fails: random traffic on 2,048 connections stops on the `a_acquire_stable` assertion of the context store's receive port after about 4,000 cycles, at 0.246 TX and 0.232 RX packets per cycle. The 200,000-cycle figure is not yet measured. |
 | pacing target | `test_pacing` fails: at 90 Mpps on 2,048 paced connections 94.6 % of pushes leave within 64 ns of their pacing time (p99 1,272 ns late) and 2,812 of 6,486 leave up to 24 ns early. The run also sees 63 pushes sent again after the peer acknowledged them, and the request port takes 0.210 of the 0.225 requests per cycle offered. |
-| ACK-to-decision target | `test_ack_to_decision` fails: the `a_acquire_stable` assertion stops its background load after about 3,700 cycles, before the first probe, so the 40-cycle figure is not yet measured. |
+| ACK-to-decision target | `test_ack_to_decision` fails: the `a_acquire_stable` assertion stops its background load after about 9,000 cycles, before the first probe sample, so the 40-cycle figure is not yet measured. |
 | reclaim | The target side does not arm the reclaim timer for TTT entries, and a resync past the retransmit limit sets ERROR without running the reclaim walk. |
 | error queue | `EQ_RESYNC_SENT` entries are not written. The 64 entries sit in flops. |
 | list walks | To find the lowest waiting RNR request, the held walk reads up to 16 list entries under one lock, where the rule is 8. |
