@@ -506,6 +506,12 @@ async def test_ack_to_decision(dut):
     await ack_to_decision(dut, all_pairs(excluded=(WINDOW_PROBE, CWND_PROBE)))
 
 
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def test_ack_to_decision_quiet(dut):
+    """The same measurement with one other connection pair busy, a baseline for the loaded case."""
+    await ack_to_decision(dut, [(16, peer_of(16), False)])
+
+
 async def ack_to_decision(dut, pairs, seed=1301):
     wall = time.monotonic()
     env = Environment(dut, CFG, seed, pair=True)
@@ -641,6 +647,9 @@ KNOWN_ISSUES = {
                    "2,812 of 6,486 gaps up to 24 ns early",
     "test_ack_to_decision": "the context store's a_acquire_stable assertion stops the run after "
                             "about 9,000 cycles of background load, before the first probe sample",
+    "test_ack_to_decision_quiet": "a data-window ACK reaches the next push in 35 to 160 cycles "
+                                  "port to port, and a connection set up with a window of 4 "
+                                  "packets sends 96 pushes with none acknowledged",
 }
 
 
@@ -650,7 +659,12 @@ def known(name):
     return name
 
 
-TARGET_TESTS = [known(name) for name in ["test_throughput", "test_pacing", "test_ack_to_decision"]]
+TARGET_TESTS = [known(name) for name in [
+    "test_throughput",
+    "test_pacing",
+    "test_ack_to_decision",
+    "test_ack_to_decision_quiet",
+]]
 
 
 def run_targets(testcase):

@@ -88,6 +88,7 @@ configuration struct.
 | Context store throughput under thrash, per slice | | 0.74 to 0.77 acquires per cycle | `make test` (dv/unit/ctx_store) |
 | Packets per cycle each way, 2,048 connections, random traffic, two instances | 0.25 over 200,000 cycles | 0.246 TX and 0.232 RX (0.137 and 0.123 data packets) over the first 4,000 cycles, then an assertion stops the run | `make test` (dv/top/test_targets.py) |
 | Departure of paced pushes at 90 Mpps on 2,048 connections, against the interval from the previous departure | 99 % within 64 ns, none early | 94.6 % within 64 ns, p99 1,272 ns late, 2,812 of 6,486 up to 24 ns early | `make test` (dv/top/test_targets.py) |
+| Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, one other connection pair busy | 40 | 35 to 160, median 80 (12 samples) | `make test` (dv/top/test_targets.py) |
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 166 s | `make model` |
 | Context-store pipeline model, 1 slice, 2 lines, 3 ports | no error, bounded grant | 23,860,188 states, 187 s, every grant within 16 cycles | `make model` |
 
@@ -113,7 +114,8 @@ Each line is a feature not yet built, a failing test or a missed target.
 | receive throughput | Pool reads in the receive processor issue only into an empty next stage, which removes a combinational loop through the pool arbiter and halves the rate of pull data and NACKs. |
 | throughput target | `test_throughput` fails: random traffic on 2,048 connections stops on the `a_acquire_stable` assertion of the context store's receive port after about 4,000 cycles, at 0.246 TX and 0.232 RX packets per cycle. The 200,000-cycle figure is not yet measured. |
 | pacing target | `test_pacing` fails: at 90 Mpps on 2,048 paced connections 94.6 % of pushes leave within 64 ns of their pacing time (p99 1,272 ns late) and 2,812 of 6,486 leave up to 24 ns early. The run also sees 63 pushes sent again after the peer acknowledged them, and the request port takes 0.210 of the 0.225 requests per cycle offered. |
-| ACK-to-decision target | `test_ack_to_decision` fails: the `a_acquire_stable` assertion stops its background load after about 9,000 cycles, before the first probe sample, so the 40-cycle figure is not yet measured. |
+| ACK-to-decision target | `test_ack_to_decision` fails: the `a_acquire_stable` assertion stops its background load after about 9,000 cycles, before the first probe sample, so the 40-cycle figure at full load is not yet measured. `test_ack_to_decision_quiet`, with one other connection pair busy, fails too: a data-window ACK reaches the next push in 35 to 160 cycles port to port. |
+| congestion window | A connection set up with `CMD_CWND` of 4 packets sends 96 pushes with none acknowledged, so the congestion window does not limit new data and the congestion-window case of the ACK-to-decision figure cannot be measured (`test_ack_to_decision_quiet`). |
 | reclaim | The target side does not arm the reclaim timer for TTT entries, and a resync past the retransmit limit sets ERROR without running the reclaim walk. |
 | error queue | `EQ_RESYNC_SENT` entries are not written. The 64 entries sit in flops. |
 | list walks | To find the lowest waiting RNR request, the held walk reads up to 16 list entries under one lock, where the rule is 8. |
