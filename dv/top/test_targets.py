@@ -396,10 +396,11 @@ async def test_pacing(dut):
         psn = (record.psn + 1) % lay.SEQ_MOD
         peer.ack(flow, psn, psn, record.t1, rx_ns=rx_ns, delay_cycles=delay)
 
+        # Replace the push once the interval is known, so every connection keeps two waiting
         if flow.first_ack_cycle is not None:
             env.initiator("a").add(flow.conn, lay.OP_PUSH, 64, record.psn)
 
-    # Replace each push once its interval is known, so every connection always has two waiting
+    # Replace the pushes sent before the first ACK once it is taken
     def on_ack_accepted(flow, packet, cycle):
         if len(flow.acks) == 1:
             for _ in flow.departures:
@@ -685,11 +686,8 @@ def run_targets(testcase):
             parameters={"FULL_SIZE": 1},
             testcase=testcase,
             test_dir=str(HERE),
-            extra_env={"ISZ_CONNS": str(CFG_DEFAULT_CONNS)},
+            extra_env={"ISZ_CONNS": str(reg.CFG_DEFAULT.conns)},
         )
-
-
-CFG_DEFAULT_CONNS = reg.CFG_DEFAULT.conns
 
 
 @pytest.mark.parametrize("testcase", TARGET_TESTS)
