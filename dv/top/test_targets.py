@@ -38,6 +38,7 @@ ONE_PACKET = 1 << 16
 # Limits of the specification's performance table
 EVENTS_PER_CYCLE = 0.25
 THROUGHPUT_CYCLES = 200_000
+REPORT_CYCLES = 20_000
 PACING_LOAD_PER_NS = 0.09
 PACING_LATE_NS = 64
 PACING_QUANTILE = 0.99
@@ -320,12 +321,14 @@ def all_pairs(excluded=()):
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def test_throughput(dut):
     """Every connection active under random traffic, 200,000 cycles of packets counted."""
-    seed = 1101
+    await throughput(dut, all_pairs(), THROUGHPUT_CYCLES)
+
+
+async def throughput(dut, pairs, window_cycles, seed=1101):
     wall = time.monotonic()
     env = Environment(dut, CFG, seed, pair=True)
     await env.start()
     rng = random.Random(seed)
-    pairs = all_pairs()
     setup_cycle = env.loop.cycle
     await env.connect_many(pairs)
     cocotb.log.info("%d connection pairs set up in %d cycles", len(pairs), env.loop.cycle - setup_cycle)
@@ -339,8 +342,8 @@ async def test_throughput(dut):
         cocotb.log.info("throughput while warming up, %s", meter.line())
     meter.mark()
     window_start = time.monotonic()
-    for step in range(THROUGHPUT_CYCLES // 20_000):
-        await ClockCycles(dut.clk, 20_000)
+    for step in range(window_cycles // REPORT_CYCLES):
+        await ClockCycles(dut.clk, REPORT_CYCLES)
         cocotb.log.info("throughput after %s", meter.line())
     cycles, rates = meter.rates()
     window_seconds = time.monotonic() - window_start
