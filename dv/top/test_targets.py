@@ -38,7 +38,7 @@ ONE_PACKET = 1 << 16
 # Limits of the specification's performance table
 EVENTS_PER_CYCLE = 0.25
 THROUGHPUT_CYCLES = 200_000
-REPORT_CYCLES = 20_000
+REPORT_CYCLES = 10_000
 PACING_LOAD_PER_NS = 0.09
 PACING_LATE_NS = 64
 PACING_QUANTILE = 0.99
@@ -646,11 +646,13 @@ async def ack_to_decision(dut, pairs, seed=1301):
 # Known issues: these miss their target on the design as it stands and are listed in the README
 KNOWN_ISSUES = {
     "test_throughput": "the context store's a_acquire_stable assertion stops the run after about "
-                       "4,000 cycles of load, at 0.246 TX and 0.232 RX packets per cycle so far",
-    "test_pacing": "94.6 % of gaps within 64 ns of the pacing interval (p99 1,272 ns late), and "
-                   "2,812 of 6,486 gaps up to 24 ns early",
-    "test_ack_to_decision": "the context store's a_acquire_stable assertion stops the run after "
-                            "about 9,000 cycles of background load, before the first probe sample",
+                       "15,700 cycles of load, at 0.251 TX and 0.254 RX packets per cycle over the "
+                       "first 10,000 cycles of the window",
+    "test_pacing": "73.5 % of gaps within 64 ns of the pacing interval (p99 1,979 ns late), and "
+                   "1,994 of 5,891 gaps up to 24 ns early",
+    "test_ack_to_decision": "one data-window sample of 429 cycles, then the context store's "
+                            "a_acquire_stable assertion stops the run after about 14,900 cycles "
+                            "of background load",
     "test_ack_to_decision_quiet": "a data-window ACK reaches the next push in 35 to 160 cycles "
                                   "port to port, and a connection set up with a window of 4 "
                                   "packets sends 96 pushes with none acknowledged",

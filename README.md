@@ -86,8 +86,9 @@ configuration struct.
 | Rate-update error against the float reference | 1 LSB | 1 LSB | `make test` (dv/unit/rue) |
 | Context grant latency, idle: hit, clean miss, dirty miss | | 2, 3, 4 cycles | `make test` (dv/unit/ctx_store) |
 | Context store throughput under thrash, per slice | | 0.74 to 0.77 acquires per cycle | `make test` (dv/unit/ctx_store) |
-| Packets per cycle each way, 2,048 connections, random traffic, two instances | 0.25 over 200,000 cycles | 0.246 TX and 0.232 RX (0.137 and 0.123 data packets) over the first 4,000 cycles, then an assertion stops the run | `make test` (dv/top/test_targets.py) |
-| Departure of paced pushes at 90 Mpps on 2,048 connections, against the interval from the previous departure | 99 % within 64 ns, none early | 94.6 % within 64 ns, p99 1,272 ns late, 2,812 of 6,486 up to 24 ns early | `make test` (dv/top/test_targets.py) |
+| Packets per cycle each way, 2,048 connections, random traffic, two instances | 0.25 over 200,000 cycles | 0.251 TX and 0.254 RX (0.141 and 0.140 data packets) over the first 10,000 cycles, then an assertion stops the run | `make test` (dv/top/test_targets.py) |
+| Departure of paced pushes at 90 Mpps on 2,048 connections, against the interval from the previous departure | 99 % within 64 ns, none early | 73.5 % within 64 ns, p99 1,979 ns late, 1,994 of 5,891 up to 24 ns early | `make test` (dv/top/test_targets.py) |
+| Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, all connections busy | 40 | 429 (one sample, then an assertion stops the run) | `make test` (dv/top/test_targets.py) |
 | Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, one other connection pair busy | 40 | 35 to 160, median 80 (12 samples) | `make test` (dv/top/test_targets.py) |
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 166 s | `make model` |
 | Context-store pipeline model, 1 slice, 2 lines, 3 ports | no error, bounded grant | 23,860,188 states, 187 s, every grant within 16 cycles | `make model` |
@@ -112,9 +113,9 @@ Each line is a feature not yet built, a failing test or a missed target.
 | lossy network | Loss recovery (RACK, probe, RTO, retransmit limit, resync, NACK query) is in the RTL, but no top-level test yet runs with drops or duplicates, and none of the corner cases of the requirements (PSN wrap with a loss, ACK matched to a retransmission, RNR NACK lost twice) has a test. |
 | receive bursts | The receive processor keeps four connections locked at a time. A burst of more packets for one connection is dropped and counted as `RX_DROP_NO_SLOT` (65 resyncs in consecutive cycles kept 19). |
 | receive throughput | Pool reads in the receive processor issue only into an empty next stage, which removes a combinational loop through the pool arbiter and halves the rate of pull data and NACKs. |
-| throughput target | `test_throughput` fails: random traffic on 2,048 connections stops on the `a_acquire_stable` assertion of the context store's receive port after about 4,000 cycles, at 0.246 TX and 0.232 RX packets per cycle. The 200,000-cycle figure is not yet measured. |
-| pacing target | `test_pacing` fails: at 90 Mpps on 2,048 paced connections 94.6 % of pushes leave within 64 ns of their pacing time (p99 1,272 ns late) and 2,812 of 6,486 leave up to 24 ns early. The run also sees 63 pushes sent again after the peer acknowledged them, and the request port takes 0.210 of the 0.225 requests per cycle offered. |
-| ACK-to-decision target | `test_ack_to_decision` fails: the `a_acquire_stable` assertion stops its background load after about 9,000 cycles, before the first probe sample, so the 40-cycle figure at full load is not yet measured. `test_ack_to_decision_quiet`, with one other connection pair busy, fails too: a data-window ACK reaches the next push in 35 to 160 cycles port to port. |
+| throughput target | `test_throughput` fails: random traffic on 2,048 connections stops on the `a_acquire_stable` assertion of the context store's receive port after about 15,700 cycles, with 0.251 TX and 0.254 RX packets per cycle over the first 10,000 cycles of the window, of which 0.14 are data packets. The 200,000-cycle figure is not yet measured. |
+| pacing target | `test_pacing` fails: at 90 Mpps on 2,048 paced connections 73.5 % of pushes leave within 64 ns of their pacing time (p99 1,979 ns late) and 1,994 of 5,891 leave up to 24 ns early. The run also sees 53 pushes sent again after the peer acknowledged them, and the request port takes 0.200 of the 0.225 requests per cycle offered. |
+| ACK-to-decision target | `test_ack_to_decision` fails: its one data-window sample at full load takes 429 cycles port to port, and the `a_acquire_stable` assertion then stops the run after about 14,900 cycles of load. `test_ack_to_decision_quiet`, with one other connection pair busy, fails too: a data-window ACK reaches the next push in 35 to 160 cycles port to port. |
 | congestion window | A connection set up with `CMD_CWND` of 4 packets sends 96 pushes with none acknowledged, so the congestion window does not limit new data and the congestion-window case of the ACK-to-decision figure cannot be measured (`test_ack_to_decision_quiet`). |
 | reclaim | The target side does not arm the reclaim timer for TTT entries, and a resync past the retransmit limit sets ERROR without running the reclaim walk. |
 | error queue | `EQ_RESYNC_SENT` entries are not written. The 64 entries sit in flops. |
