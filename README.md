@@ -90,6 +90,10 @@ configuration struct.
 | Rate-update error against the float reference | 1 LSB | 1 LSB | `make test` (dv/unit/rue) |
 | Context grant latency, idle: hit, clean miss, dirty miss | | 2, 3, 4 cycles | `make test` (dv/unit/ctx_store) |
 | Context store throughput under thrash, per slice | | 0.74 to 0.77 acquires per cycle | `make test` (dv/unit/ctx_store) |
+| Packets per cycle each way, 2,048 connections, random traffic, two instances | 0.25 over 200,000 cycles | 0.251 TX and 0.254 RX (0.141 and 0.140 data packets) over the first 10,000 cycles, then an assertion stops the run | `make test` (dv/top/test_targets.py) |
+| Departure of paced pushes at 90 Mpps on 2,048 connections, against the interval from the previous departure | 99 % within 64 ns, none early | 73.5 % within 64 ns, p99 1,979 ns late, 1,994 of 5,891 up to 24 ns early | `make test` (dv/top/test_targets.py) |
+| Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, all connections busy | 40 | 429 (one sample, then an assertion stops the run) | `make test` (dv/top/test_targets.py) |
+| Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, one other connection pair busy | 40 | 35 to 160, median 80 (12 samples) | `make test` (dv/top/test_targets.py) |
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 166 s | `make model` |
 | Context-store pipeline model, 1 slice, 2 lines, 3 ports | no error, bounded grant | 23,860,188 states, 187 s, every grant within 16 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs, 37 s | `make formal` |
@@ -116,15 +120,16 @@ Each line is a feature not yet built, a failing test or a missed target.
 | lossy network | Loss recovery (RACK, probe, RTO, retransmit limit, resync, NACK query) is in the RTL, but no top-level test yet runs with drops or duplicates, and none of the corner cases of the requirements (PSN wrap with a loss, ACK matched to a retransmission, RNR NACK lost twice) has a test. |
 | receive bursts | The receive processor keeps four connections locked at a time. A burst of more packets for one connection is dropped and counted as `RX_DROP_NO_SLOT` (65 resyncs in consecutive cycles kept 19). |
 | receive throughput | Pool reads in the receive processor issue only into an empty next stage, which removes a combinational loop through the pool arbiter and halves the rate of pull data and NACKs. |
-| targets | Not yet measured: 100 Mpps per direction over 200,000 cycles at 2,048 connections, 99 % of paced packets within 64 ns at 90 % load, and 40 cycles from an ACK to the next transmit decision. |
-| reclaim | The target side does not arm the reclaim timer for TTT entries, and a resync past the retransmit limit sets ERROR without running the reclaim walk. |
+| throughput target | `test_throughput` fails: random traffic on 2,048 connections stops on the `a_acquire_stable` assertion of the context store's receive port after about 15,700 cycles, with 0.251 TX and 0.254 RX packets per cycle over the first 10,000 cycles of the window, of which 0.14 are data packets. The 200,000-cycle figure is not yet measured. |
+| pacing target | `test_pacing` fails: at 90 Mpps on 2,048 paced connections 73.5 % of pushes leave within 64 ns of their pacing time (p99 1,979 ns late) and 1,994 of 5,891 leave up to 24 ns early. The run also sees 53 pushes sent again after the peer acknowledged them, and the request port takes 0.200 of the 0.225 requests per cycle offered. |
+| ACK-to-decision target | `test_ack_to_decision` fails: its one data-window sample at full load takes 429 cycles port to port, and the `a_acquire_stable` assertion then stops the run after about 14,900 cycles of load. `test_ack_to_decision_quiet`, with one other connection pair busy, fails too: a data-window ACK reaches the next push in 35 to 160 cycles port to port. |
+| congestion window | A connection set up with `CMD_CWND` of 4 packets sends 96 pushes with none acknowledged, so the congestion window does not limit new data and the congestion-window case of the ACK-to-decision figure cannot be measured (`test_ack_to_decision_quiet`). |
 | error queue | `EQ_RESYNC_SENT` entries are not written. The 64 entries sit in flops. |
-| list walks | To find the lowest waiting RNR request, the held walk reads up to 16 list entries under one lock, where the rule is 8. |
 | context size | The context is 1,843 bits against a budget of about 1,300, so the context SRAM is 3.8 Mbit at 2,048 connections. |
 | synthesis | `make synth` has run on both transport builds (1,160,889 cells at 256 connections, 1,308,445 at 2,048) and on the units, at the WC corner before placement. Every failing path goes through an unbuffered high-fanout driver, up to 6,656 macro pins on one RAM write mask, and with those drivers disabled the worst slack is +267.56 ps and +463.54 ps. `isz_ctx_store` is 457,888 cells because its line RAMs under 4,096 bits are built from cells and each port's release buffer uses 41 register-file macros. Before placement the timer wheel (WNS -5,564 ps at 2,048 connections, none failing at 256) and the scheduler (-3,346 ps) fail on unbuffered high-fanout nets (see `syn/README.rst`). At 1.16 million cells, the 256-connection build is far past what a layout here can take. `make pnr` has not run. |
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot. At 2,944 in a level-1 slot, with re-arms, the cascade falls behind and timers fire late (329 ns when the test stopped on its errors). |
 | reset | Reset in mid-traffic and a run from random initial state are not yet tested at the top level. |
-| review cases | The second review's cases are built into the RTL (attempt numbers, PSN map, pull credits, retry receipt, order-wait NACK), but only the PSN map has a directed test (`dv/unit/rx_proc`, retry and resync lookup). The duplicate-RNR-NACK, pull-flood, slow-ULP and loss-behind-RNR tests are not yet written. The 3-bit attempt number wraps after eight RNR answers to one push, so a late NACK of attempt n can match attempt n + 8. |
+| review cases | The second review's cases are built into the RTL (attempt numbers, PSN map, pull credits, retry receipt, order-wait NACK), but only the PSN map has a directed test (`dv/unit/rx_proc`, retry and resync lookup). `test_rnr_retry_limit` (`dv/top/test_reclaim.py`) runs one push to its RNR limit with duplicated and late NACKs. The pull-flood, slow-ULP and loss-behind-RNR tests are not yet written. |
 | formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (10 k-induction proofs, see `doc/formal.rst`). The RAM wrappers, the reset synchronizer and every unit outside `rtl/common` have no proof, so the context store's lock ownership (at most one holder per connection) is not proved. |
 | coverage | `make coverage` runs outside CI, because it took 39 minutes with 2 workers. Its line figure counts Verilator's line points, which cover statements in `always` blocks and functions and case items, so continuous assignments are counted only through the ternaries they contain, and toggle and expression coverage are not measured. The generated reciprocal table `isz_rue_recip_rom.sv` is left out of the figures, because each of its 4,098 lines is a table entry (3,566 were read). The common parts reach only 71.7 % of lines, because their constant functions run at elaboration and never in simulation. Every test, the 4 known-issue tests among them, adds to the figures, and the figures of ctx_store, timer_wheel, rx_proc and txn will change with their rewrite (they were measured before the timer wheel was split into four modules). No test plan with cover points is written yet. The RTL has one cover property, in the receive processor, and it is hit. |
 | mutants | `make mutants` runs the 11 rows of common, rue, loss and tx_sched: 10 killed and M10 proved equivalent by eqy. The 17 rows of ctx_store, timer_wheel, rx_proc and txn were not run again while that RTL is rewritten and keep their last results, and the 2 register rows (M02, M11) have not run, because the top-level tests they need do not all pass. |
