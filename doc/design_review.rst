@@ -48,10 +48,11 @@ Review of the architecture
        and every port stays not ready until it ends.
      - dv/top/test_regs_reset.py ``test_reset_both_mid_traffic`` (both
        instances reset with transactions in flight and again during the
-       init sweep, then the same connections set up and run to completion
-       with every pool full). Not yet covered: a reset of one instance
-       (``test_reset_peer_mid_traffic``) and a start from other random
-       states (``test_regs_random_start``), both known issues
+       init sweep) and ``test_reset_peer_mid_traffic`` (one instance reset,
+       the peer's transactions end by retry exhaustion or reclaim). Both
+       then set up the same connections and run traffic to completion with
+       every pool full. A start from other random states
+       (``test_regs_random_start``) is a known issue
    * - 4
      - Pull data is received and completed, every ACK for it is lost, and
        the target resyncs the PSN after the ITT entry was reused. The resync

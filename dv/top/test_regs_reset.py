@@ -725,7 +725,7 @@ def check_event_order(env, conn, entries):
         position = entries.index(next(e for e in entries if e[0] == reg.EQ_RETRY_LIMIT
                                       and (e[2], e[3]) == key))
         later = [(e[2], e[3]) for e in entries[position + 1:] if e[0] == reg.EQ_RESYNC_SENT]
-        if key in first_resyncs:
+        if key in resync_entries:
             model.check(key in later, f"{where}: RESYNC_SENT for {key} before its RETRY_LIMIT")
     exhausted = sorted(t.rsn for t in completions_of(env, "a", conn, lay.ST_RETRY_EXHAUSTED))
     model.check(sorted(rsn for _, rsn in limits) == exhausted, f"{where}: RETRY_LIMIT entries for "
@@ -1330,12 +1330,10 @@ TESTS = [
 # Known issues: these fail on the design as it stands
 KNOWN_ISSUES = {
     "test_setup_window": "a set-up with CMD_CWND of 2 packets sends 12 pushes before the first ACK",
-    "test_error_queue_order": "no EQ_RESYNC_SENT entries, and no EQ_RECLAIMED entry when a failed "
-                              "resync starts the reclaim",
+    "test_error_queue_order": "no EQ_RESYNC_SENT entry is written for the resync of a packet that "
+                              "reached the retransmit limit",
     "test_delivery_slot_drops": "a burst of 20 pushes with deliveries held trips the assertion "
                                 "a_acquire_stable in isz_ctx_port",
-    "test_reset_peer_mid_traffic": "after the peer's reset, an ordered connection keeps 5 "
-                                   "transactions open, with neither retry exhaustion nor reclaim",
     "test_random_start": "from most random start states an assertion (isz_rst_sync, isz_ctx_lru, "
                          "isz_rue_div) fails at time 0, before the reset has acted",
 }
