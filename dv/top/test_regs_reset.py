@@ -34,7 +34,6 @@ ROOT = HERE.parents[1]
 # Short loss-recovery settings, so a given-up transaction ends within tens of microseconds
 QUICK = {"RETX_LIMIT": 2, "RTO_MIN": 4000, "PROBE_MIN": 2000}
 DEFAULTS = {"RETX_LIMIT": 7, "RTO_MIN": 20000, "PROBE_MIN": 10000, "RECLAIM_TIMEOUT": 10_000_000}
-GIVE_UP = {lay.ST_RETRY_EXHAUSTED, lay.ST_RECLAIMED}
 
 
 # Shared steps
@@ -77,25 +76,9 @@ async def program(env, names, values):
             await env.regs[name].write_ok(getattr(reg, register), value)
 
 
-def allow_statuses(env, inst, conn, statuses):
-    """Let open transactions of a connection end with these statuses, answered or not."""
-    model = env.model
-    if hasattr(model, "allow_statuses"):
-        model.allow_statuses(inst, conn, statuses)
-        return
-    if not hasattr(model, "give_up_by_conn"):
-        model.give_up_by_conn = {}
-        plain = model.completion
-
-        def completion(name, cpl, cycle):
-            allowed = model.give_up_by_conn.get((name, cpl.conn), set())
-            txn = model.initiator_txn(name, cpl.conn, cpl.rsn)
-            if cpl.status in allowed and txn is not None and txn.completion is None:
-                txn.expected = (cpl.status, 0, txn.length)
-            return plain(name, cpl, cycle)
-
-        model.completion = completion
-    model.give_up_by_conn.setdefault((inst, conn), set()).update(statuses)
+def allow_give_up(env, inst, conn):
+    """Let a connection's transactions end in RETRY_EXHAUSTED or RECLAIMED, answered or not."""
+    env.model.may_give_up(inst, conn)
 
 
 async def wait_state(env, name, conn, states, limit_cycles=200_000):
@@ -271,26 +254,26 @@ async def test_register_protocol(dut):
                     f"{data:#x} ({resp}), expected {value & target[1]:#x}")
     cocotb.log.info("%d AW/W orderings written and read back", len(cases))
 
-    # Byte strobes with W ahead of AW
+    # Write one byte lane with W ahead of AW
     await port.write(reg.CMD_PEER, 0, 0, 0)
     await port.write(reg.CMD_PEER, 0x1234_5678, aw_at=4, w_at=0, strobe=0b0010)
     data, _ = await port.read(reg.CMD_PEER)
     model.check(data == 0x5600, f"CMD_PEER reads {data:#x} after a strobe-0010 write, expected 0x5600")
 
-    # SLVERR on unmapped addresses, with W first and R held
+    # Access unmapped addresses with W first and R held
     for address in (0x0014, 0x0144, 0x050C, 0x0640, 0xFFFC):
         resp = await port.write(address, 0xFFFFFFFF, aw_at=3, w_at=0, b_hold=4)
         model.check(resp == SLVERR, f"write of unmapped {address:#06x}: {resp}")
         data, resp = await port.read(address, r_hold=4)
         model.check(resp == SLVERR and data == 0, f"read of unmapped {address:#06x}: {data:#x} {resp}")
 
-    # A refused and an accepted command, each with the other order of AW and W
+    # Issue a refused and an accepted command, with AW and W in either order
     resp = await port.write(reg.COMMAND, reg.OPCODE_TEARDOWN | 9 << 16, aw_at=0, w_at=5, b_hold=6)
     model.check(resp == SLVERR, f"teardown of IDLE 9 by hand: {resp}")
     resp = await port.write(reg.COMMAND, reg.OPCODE_READ | 9 << 16, aw_at=5, w_at=0, b_hold=2)
     model.check(resp == OKAY, f"read command of 9 by hand: {resp}")
 
-    # A read and a write in the same cycles
+    # Offer a read and a write in the same cycles
     for r_hold, b_hold in ((0, 0), (6, 0), (0, 6), (9, 9)):
         value = rng.getrandbits(24)
         write = cocotb.start_soon(port.write(reg.REORDER_WINDOW, value, 0, 0, b_hold))
@@ -305,7 +288,7 @@ async def test_register_protocol(dut):
     port.give_back()
     await ClockCycles(dut.clk, 4)
 
-    # The bus master again, with random B and R backpressure
+    # Restore the registers through the bus master, with random B and R backpressure
     env.set_register_backpressure(0.3)
     bus = env.regs["a"]
     for r in reg.register_map(CFG):
@@ -436,7 +419,7 @@ async def test_commands(dut):
     model.check(sent and all(p.header.dst_conn == slow_peer for p in sent),
                 f"A:{slow} sent to {sorted({p.header.dst_conn for p in sent})}, expected {slow_peer}")
 
-    # Modify keeps the generation and the traffic
+    # Modify the targets, which keeps the generation and the traffic
     await bus_a.write_ok(reg.CMD_FABRIC_TARGET, 600)
     await bus_a.write_ok(reg.CMD_ENDPOINT_TARGET, 900)
     bus_a.forget_staging()
@@ -448,7 +431,7 @@ async def test_commands(dut):
         env.initiator("a").add(slow, rng.choice((lay.OP_PUSH, lay.OP_PULL)), 300, rng.getrandbits(48))
     await env.finish(last=False)
 
-    # Commands refused by state, with the connection ACTIVE and IDLE
+    # Check commands refused for the state, with the connection ACTIVE and IDLE
     await command_expect(env, "a", reg.OPCODE_SETUP, slow, False, "set-up of ACTIVE")
     await command_expect(env, "a", reg.OPCODE_MODIFY, 30, False, "modify of IDLE")
     await command_expect(env, "a", reg.OPCODE_TEARDOWN, 30, False, "teardown of IDLE")
@@ -462,7 +445,6 @@ async def test_commands(dut):
         env.initiator("a").add(fast, op, 200, rng.getrandbits(48))
     while env.target("b").delivered < env.target("b").answered + 48:
         await ClockCycles(dut.clk, 200)
-    allow_statuses(env, "a", fast, {lay.ST_TORN_DOWN})
     completions = env.endpoints["a"].completions
     completions.readiness.probability = 0.0
     await ClockCycles(dut.clk, 4)
@@ -508,7 +490,6 @@ async def test_commands(dut):
     count = await bus_b.read_ok(reg.counter_address(reg.CNT_STALE_ANSWER))
     model.check(count == stale, f"B: STALE_ANSWER reads {count} after {stale} answers to a "
                 "torn-down connection")
-    env.target("b").stale_answered += stale
 
     # Set up both ends again, and reclaim one connection
     await env.connect(fast, fast_peer, ordered=True)
@@ -520,11 +501,11 @@ async def test_commands(dut):
     await bus_a.write_ok(reg.ERRQ_CTRL, reg.ERRQ_IRQ_ENABLE)
     env.target("b").latency = (10**9, 10**9)
     answered = env.target("b").answered
-    allow_statuses(env, "a", fast, {lay.ST_RECLAIMED})
+    allow_give_up(env, "a", fast)
     for index in range(5):
         env.initiator("a").add(fast, index % 2, 100, rng.getrandbits(48))
     result = await wait_state(env, "a", fast, {lay.CONN_ERROR})
-    model.tear_down("a", fast)
+    model.reclaimed("a", fast)
     model.check(result["generation"] == 4, f"A:{fast} in ERROR with generation {result['generation']}")
     await ClockCycles(dut.clk, 400)
     reclaimed = completions_of(env, "a", fast, lay.ST_RECLAIMED)
@@ -547,6 +528,7 @@ async def test_commands(dut):
     await ClockCycles(dut.clk, 300)
     model.check(len(completions_of(env, "a", fast, lay.ST_NOT_ACTIVE)) == 3,
                 "a request to an ERROR connection did not complete NOT_ACTIVE")
+    model.tear_down("a", fast)
     await command_expect(env, "a", reg.OPCODE_TEARDOWN, fast, True, "teardown of ERROR")
     result = await wait_state(env, "a", fast, {lay.CONN_IDLE})
     model.check(result["generation"] == 5, f"A:{fast} IDLE with generation {result['generation']}")
@@ -560,7 +542,6 @@ async def test_commands(dut):
     env.target("b").latency = (4, 40)
     while not env.target("b").idle():
         await ClockCycles(dut.clk, 100)
-    env.target("b").stale_answered += env.target("b").answered - answered
     await env.wait_quiet()
     await env.clear_counters()
     await env.connect(fast, fast_peer, ordered=True)
@@ -630,7 +611,7 @@ async def test_error_queue_order(dut):
     await program(env, "a", QUICK)
     dropped = {pairs[0][0], pairs[1][0]}
     for conn in dropped:
-        allow_statuses(env, "a", conn, GIVE_UP)
+        allow_give_up(env, "a", conn)
 
     # Drop every packet A sends on the two connections
     plain_send = env.feed.send
@@ -656,7 +637,7 @@ async def test_error_queue_order(dut):
         await wait_state(env, "a", conn, {lay.CONN_ERROR})
     await ClockCycles(dut.clk, 400)
 
-    # Interrupt follows the queue and IRQ_ENABLE
+    # Check that irq follows the queue and IRQ_ENABLE
     count = await bus.read_ok(reg.ERRQ_COUNT)
     model.check(0 < count < reg.ERRQ_DEPTH, f"ERRQ_COUNT {count}")
     model.check(dut_irq(env, "a") == 1, f"irq low with {count} entries and IRQ_ENABLE set")
@@ -705,7 +686,7 @@ def check_event_order(env, conn, entries):
     for earlier, later in zip(stamps, stamps[1:]):
         model.check(lay.time_before_eq(earlier, later), f"{where}: stamps out of order {stamps}")
 
-    # Resyncs sent, in the order of their first copy on the wire
+    # Match RESYNC_SENT entries with the first resync copies on the wire
     first_resyncs = []
     for packet in sent:
         if packet.ptype == lay.PT_RESYNC:
@@ -716,7 +697,7 @@ def check_event_order(env, conn, entries):
     model.check(resync_entries == first_resyncs, f"{where}: RESYNC_SENT entries {resync_entries}, "
                 f"first resyncs on the wire {first_resyncs}")
 
-    # Each given-up packet: retry limit, then its resync
+    # Check that each given-up packet's RETRY_LIMIT comes before its resync
     data = {(p.header.psn, p.header.rsn) for p in sent
             if p.ptype in (lay.PT_PUSH, lay.PT_PULL_REQ)}
     limits = [(e[2], e[3]) for e in entries if e[0] == reg.EQ_RETRY_LIMIT]
@@ -731,7 +712,7 @@ def check_event_order(env, conn, entries):
     model.check(sorted(rsn for _, rsn in limits) == exhausted, f"{where}: RETRY_LIMIT entries for "
                 f"RSNs {sorted(rsn for _, rsn in limits)}, RETRY_EXHAUSTED completions {exhausted}")
 
-    # The first failed resync starts the reclaim, which ends the entries
+    # Check that the first failed resync starts the reclaim and that nothing follows it
     failed = [index for index, code in enumerate(codes) if code == reg.EQ_RESYNC_FAILED]
     reclaims = [index for index, code in enumerate(codes) if code == reg.EQ_RECLAIMED]
     model.check(len(reclaims) == 1, f"{where}: {len(reclaims)} RECLAIMED entries in {codes}")
@@ -743,8 +724,7 @@ def check_event_order(env, conn, entries):
                     f"{entries[reclaims[0]][2:4]}")
     for index in failed:
         key = (entries[index][2], entries[index][3])
-        model.check(key in first_resyncs[:len(first_resyncs)], f"{where}: RESYNC_FAILED for {key}, "
-                    "never resynced")
+        model.check(key in first_resyncs, f"{where}: RESYNC_FAILED for {key}, never resynced")
     total = len(completions_of(env, "a", conn))
     cocotb.log.info("%s: %d entries %s, %d completions", where, len(entries), codes, total)
 
@@ -882,7 +862,7 @@ async def counters(dut, hold_deliveries):
             f"{reg.COUNTER_NAMES[i]} {v}" for i, v in enumerate(counters) if v))
         return counters
 
-    # Twenty new pushes, one at a time or in a burst with deliveries held
+    # Send twenty new pushes, one at a time or in a burst with deliveries held
     if not hold_deliveries:
         cocotb.log.info("20 pushes, one at a time")
         target.taking = True
@@ -917,7 +897,7 @@ async def counters(dut, hold_deliveries):
                         f"{last.describe()} bitmap {bitmap:#x}")
         model.check(acks, "no ACK for 16 answered pushes")
 
-        # The dropped four are new when sent again
+        # Send the dropped four again, which are then new
         for psn in range(16, 20):
             peer.send(peer.data(lay.PT_PUSH, loose, loose_peer, psn))
         await take(20)
@@ -932,7 +912,7 @@ async def counters(dut, hold_deliveries):
                     (loose, dlv.psn, 100 + dlv.psn % 50, 0x1000 + dlv.psn, 0),
                     f"delivery fields {dlv}")
 
-    # Duplicates and an arrival above the window
+    # Send duplicates, stale pull data and an arrival above the window
     cocotb.log.info("duplicates, stale pull data and an arrival above the window")
     peer.send(peer.data(lay.PT_PUSH, loose, loose_peer, 3))
     peer.send(peer.data(lay.PT_PUSH, loose, loose_peer, 25))
@@ -950,7 +930,7 @@ async def counters(dut, hold_deliveries):
     await settle()
     await check("duplicates")
 
-    # Ordered connection: hold, refuse, and drop for the hold reserve
+    # Hold, refuse and drop for the hold reserve on the ordered connection
     cocotb.log.info("ordered connection: held, refused and reserve drops")
     peer.send(peer.data(lay.PT_PUSH, strict, strict_peer, 2))
     await wait_drained(env, "a")
@@ -974,7 +954,7 @@ async def counters(dut, hold_deliveries):
     await settle()
     await check("ordered deliveries")
 
-    # Stale answers: a repeat, a wrong tag and a free entry
+    # Answer a delivery again, with a wrong tag, and for a free entry
     cocotb.log.info("stale answers")
     first = target.deliveries[0]
     target.answer(first)
@@ -991,7 +971,7 @@ async def counters(dut, hold_deliveries):
     expected[reg.CNT_STALE_ANSWER] = 3
     await check("stale answers")
 
-    # NACKs and resyncs for active and inactive connections, and bad connections
+    # Send NACKs and resyncs to active and inactive connections, and packets to bad ones
     cocotb.log.info("NACK received and bad connections")
     peer.send(peer.data(lay.PT_NACK, loose, loose_peer, 0, nack_kind=lay.NK_NONE_PENDING, rsn=0,
                         itt_idx=0, t1=0))
@@ -1005,7 +985,7 @@ async def counters(dut, hold_deliveries):
     expected[reg.CNT_RX_DROP_BAD_CONN] = 4
     counters = await check("NACKs and bad connections")
 
-    # Packet counts and NACKs on the wire
+    # Compare the packet and NACK counts with the wire
     await env.wait_quiet()
     counters = await bus.counters()
     nacks = [p.header.nack_kind for p in env.transmitted["a"] if p.ptype == lay.PT_NACK]
@@ -1057,7 +1037,7 @@ def forget_side(env, name):
     wire.rx_packets[name] = 0
     wire.rx_types = {k: v for k, v in wire.rx_types.items() if k[0] != name}
 
-    # Packets already on their way from the reset instance
+    # Hand packets already on their way from the reset instance to the ghost
     other = env.feed.other(name)
     queue = [(due, sequence, ghost if source == name else source, packet)
              for due, sequence, source, packet in env.feed.queues[other]]
@@ -1142,7 +1122,7 @@ async def test_reset_peer_mid_traffic(dut):
     # Let A give up quickly on what B will lose
     await program(env, "a", dict(QUICK, RECLAIM_TIMEOUT=100_000))
     for a_conn, _, _ in pairs:
-        allow_statuses(env, "a", a_conn, GIVE_UP)
+        allow_give_up(env, "a", a_conn)
     queue_random(env, rng, pairs, 160)
     await ClockCycles(dut.clk, 3000)
     env.initiator("a").queue.clear()
@@ -1151,7 +1131,7 @@ async def test_reset_peer_mid_traffic(dut):
                     "the network", env.progress_line(), len(open_a), env.feed.in_flight())
     _, tasks = await reset_one(env, "b", offer_in_reset(env))
 
-    # B after its reset
+    # Check B after its reset
     for task in tasks:
         resp = await task
         model.check(resp == OKAY, f"B: write offered in reset returned {resp}")
@@ -1164,7 +1144,7 @@ async def test_reset_peer_mid_traffic(dut):
     levels = await env.regs["b"].levels()
     model.check(levels == (CFG.pool,) * 3, f"B: pool levels {levels} after reset")
 
-    # A's transactions end by success, retry exhaustion or reclaim, within one reclaim timeout
+    # Wait one reclaim timeout for A's transactions to end
     limit = env.loop.cycle + 60_000
     while env.loop.cycle < limit and any(t.completion is None for t in open_a + [
             t for t in model.open_transactions() if t.inst == "a"]):
@@ -1175,13 +1155,11 @@ async def test_reset_peer_mid_traffic(dut):
 
     # Tear A's ends down, which also ends any transaction left open
     for a_conn, _, _ in pairs:
-        allow_statuses(env, "a", a_conn, {lay.ST_TORN_DOWN})
-    for a_conn, _, _ in pairs:
         result = await env.regs["a"].read_connection(a_conn)
         model.check(result["state"] in (lay.CONN_ACTIVE, lay.CONN_ERROR),
                     f"A:{a_conn} in state {result['state']} once its transactions ended")
-        await env.regs["a"].tear_down(a_conn)
         model.tear_down("a", a_conn)
+        await env.regs["a"].tear_down(a_conn)
     for a_conn, _, _ in pairs:
         await wait_state(env, "a", a_conn, {lay.CONN_IDLE})
     await env.wait_traffic_done()
@@ -1233,7 +1211,7 @@ async def test_reset_both_mid_traffic(dut):
     cocotb.log.info("reset of both in mid-traffic: %s, %d packets in the network",
                     env.progress_line(), env.feed.in_flight())
 
-    # First reset, cut short during the init sweep
+    # Reset both and cut the init sweep short
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     watchers = []
@@ -1253,7 +1231,7 @@ async def test_reset_both_mid_traffic(dut):
         watcher.release_cycle = env.loop.cycle
     await ClockCycles(dut.clk, 300)
 
-    # Second reset, with transfers offered from its first cycle
+    # Reset again, with transfers offered from the first cycle after it
     first_writes = {}
 
     def first_access(name):
