@@ -2,6 +2,7 @@
 
 module tb_fifo #(
     parameter  int DEPTH   = 4,
+    parameter  bit USE_RAM = 1'b0,
     localparam int LEVEL_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
@@ -24,19 +25,36 @@ module tb_fifo #(
 
   assign m_data = out;
 
-  isz_fifo #(
-      .T    (item_t),
-      .DEPTH(DEPTH)
-  ) u_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_valid),
-      .s_ready(s_ready),
-      .s_data (s_data),
-      .m_valid(m_valid),
-      .m_ready(m_ready),
-      .m_data (out),
-      .level  (level)
-  );
+  if (USE_RAM) begin : g_ram
+    isz_fifo_ram #(
+        .T    (item_t),
+        .DEPTH(DEPTH)
+    ) u_fifo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(s_valid),
+        .s_ready(s_ready),
+        .s_data (s_data),
+        .m_valid(m_valid),
+        .m_ready(m_ready),
+        .m_data (out),
+        .level  (level)
+    );
+  end else begin : g_flops
+    isz_fifo #(
+        .T    (item_t),
+        .DEPTH(DEPTH)
+    ) u_fifo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(s_valid),
+        .s_ready(s_ready),
+        .s_data (s_data),
+        .m_valid(m_valid),
+        .m_ready(m_ready),
+        .m_data (out),
+        .level  (level)
+    );
+  end
 
 endmodule

@@ -23,6 +23,9 @@ CASES = {
     "fifo_depth1": ("tb_fifo", {"DEPTH": 1}, False, "fifo_random"),
     "fifo_depth2": ("tb_fifo", {"DEPTH": 2}, False, "fifo_random"),
     "fifo_depth5": ("tb_fifo", {"DEPTH": 5}, False, "fifo_random"),
+    "fifo_ram_depth1": ("tb_fifo", {"DEPTH": 1, "USE_RAM": 1}, False, "fifo_random"),
+    "fifo_ram_depth5": ("tb_fifo", {"DEPTH": 5, "USE_RAM": 1}, False, "fifo_random"),
+    "fifo_ram_depth300_macros": ("tb_fifo", {"DEPTH": 300, "USE_RAM": 1}, True, "fifo_random"),
     "skid": ("tb_skid", {}, False, "skid_random"),
     "freelist_depth20": ("isz_freelist", {"DEPTH": 20, "IDX_W": 5}, False, "freelist_random"),
     "freelist_depth1024_macros": (
