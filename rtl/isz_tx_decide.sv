@@ -72,6 +72,14 @@ module isz_tx_decide #(
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [TAG_W-1:0] index_t;
 
+  // Pool indices of the reads of one event
+  typedef struct packed {
+    pidx_t desc;
+    pidx_t ttt;
+    pidx_t rnr;
+    pidx_t candidate;
+  } read_idx_t;
+
   function automatic logic [7:0] popcount(logic [DATA_WIN-1:0] bits);
     logic [7:0] count;
     count = '0;
@@ -97,15 +105,13 @@ module isz_tx_decide #(
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Event slots, used in acquire order
+  // Event slots, used in acquire order. The granted context waits in a RAM
+  // for the build stage, and the plan and read stages keep only their fields.
   logic       [EVENTS-1:0] slot_ack;
   index_t                  slot_tag    [EVENTS];
   conn_t                   slot_conn   [EVENTS];
-  event_ctx_t              slot_ctx    [EVENTS];
-  rate_t                   slot_rate   [EVENTS];
-  pace_next_t              slot_pace   [EVENTS];
   plan_t                   slot_plan   [EVENTS];
-  logic       [EVENTS-1:0] slot_loaded;
+  read_idx_t               slot_read   [EVENTS];
 
   ptr_t                    alloc_ptr;
   ptr_t                    grant_ptr;
@@ -152,13 +158,15 @@ module isz_tx_decide #(
   end
 
   // Take the grant and read the rate table
-  logic   loading;
-  index_t loading_index;
-  rate_t  fresh_rate;
+  logic       loading;
+  index_t     loading_index;
+  rate_t      fresh_rate;
+  event_ctx_t taken_ctx;
 
   assign rate_read_valid = gnt_valid;
   assign rate_read_conn  = gnt_conn;
   assign fresh_rate      = res_valid && res.conn == slot_conn[loading_index] ? res.rate : rate_read;
+  assign taken_ctx       = take_ctx(gnt_ctx);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,25 +184,6 @@ module isz_tx_decide #(
       slot_tag[alloc_index]  <= event_tag;
       slot_conn[alloc_index] <= event_conn;
     end
-    if (gnt_valid) slot_ctx[grant_index] <= take_ctx(gnt_ctx);
-
-    // Follow rate results until the plan is made
-    for (int k = 0; k < EVENTS; k++) begin
-      if (slot_loaded[k] && res_valid && res.conn == slot_conn[k]) slot_rate[k] <= res.rate;
-    end
-    if (loading) begin
-      slot_rate[loading_index] <= fresh_rate;
-      slot_pace[loading_index] <= pace_read;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_loaded <= '0;
-    end else begin
-      if (event_fire) slot_loaded[alloc_index] <= 1'b0;
-      if (loading) slot_loaded[loading_index] <= 1'b1;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -207,7 +196,29 @@ module isz_tx_decide #(
     end
   end
 
+  // Hold the context for the build stage, read one event ahead
+  index_t     build_index_next;
+  event_ctx_t build_ctx;
+
+  assign build_index_next = build_take ? build_index + 1'b1 : build_index;
+
+  isz_ram_1r1w #(
+      .DEPTH           (EVENTS),
+      .WIDTH           ($bits(event_ctx_t)),
+      .MACRO_ABOVE_BITS(MACRO_ABOVE_BITS)
+  ) u_ctx_ram (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(build_index_next),
+      .rdata(build_ctx),
+      .we   (gnt_valid),
+      .waddr(grant_index),
+      .wdata(taken_ctx)
+  );
+
   // Plan the event from its context and rate entry
+  // The plan is made in the cycle after the grant, so it never waits and
+  // reads the rate table output directly.
   logic       plan_ready;
   logic       plan_ack;
   // verilator lint_off UNUSEDSIGNAL
@@ -218,13 +229,15 @@ module isz_tx_decide #(
   plan_t      plan;
   t1_t        now_low;
 
+  always_ff @(posedge clk) begin
+    if (gnt_valid) plan_ctx <= taken_ctx;
+  end
+
   assign now_low = now[T1_W-1:0];
-  assign plan_ready = plan_ptr != grant_ptr &&
-                      (slot_loaded[plan_index] || (loading && loading_index == plan_index));
+  assign plan_ready = loading;
   assign plan_ack = slot_ack[plan_index];
-  assign plan_ctx = slot_ctx[plan_index];
-  assign plan_rate = slot_loaded[plan_index] ? slot_rate[plan_index] : fresh_rate;
-  assign plan_pace = slot_loaded[plan_index] ? slot_pace[plan_index] : pace_read;
+  assign plan_rate = fresh_rate;
+  assign plan_pace = pace_read;
 
   logic                  active;
   logic                  rate_current;
@@ -307,8 +320,20 @@ module isz_tx_decide #(
   assign mark_valid = plan_ready && !plan_ack && plan.cwnd_blocked && plan.data_path != DATA_PACED;
   assign mark_conn  = slot_conn[plan_index];
 
+  // Keep the plan and the pool indices of its reads
+  read_idx_t plan_read;
+
+  assign plan_read.desc      = plan_ctx.snd.retx.head;
+  assign plan_read.ttt       = plan_ack ? plan_ctx.rcv.nack_cursor : plan_ctx.txn.pull_data_q.head;
+  assign plan_read.rnr       = plan_ctx.txn.rnr_q.head;
+  assign plan_read.candidate = plan.candidate == CAND_PULL_REQ ? plan_ctx.txn.pull_q.head :
+                                                                 plan_ctx.txn.push_q.head;
+
   always_ff @(posedge clk) begin
-    if (plan_ready) slot_plan[plan_index] <= plan;
+    if (plan_ready) begin
+      slot_plan[plan_index] <= plan;
+      slot_read[plan_index] <= plan_read;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -337,9 +362,7 @@ module isz_tx_decide #(
   // verilator lint_on UNUSEDSIGNAL
 
   logic       read_ready;
-  // verilator lint_off UNUSEDSIGNAL
-  event_ctx_t read_ctx;
-  // verilator lint_on UNUSEDSIGNAL
+  read_idx_t  read_idx;
   plan_t      read_plan;
   reads_t     read_need;
   reads_t     read_done;
@@ -354,21 +377,18 @@ module isz_tx_decide #(
   logic       read_finished;
 
   assign read_ready = read_ptr != plan_ptr;
-  assign read_ctx = slot_ctx[read_index];
+  assign read_idx = slot_read[read_index];
   assign read_plan = slot_plan[read_index];
   assign read_need = reads_of(slot_ack[read_index], read_plan);
   assign read_rnr_now = read_need.rnr && !read_done.rnr;
 
   assign desc_read_valid = read_ready && read_need.desc && !read_done.desc && desc_credit;
-  assign desc_read_idx = read_ctx.snd.retx.head;
+  assign desc_read_idx = read_idx.desc;
   assign ttt_read_valid = read_ready && read_need.ttt && !read_done.ttt && ttt_credit;
-  assign ttt_read_idx    = slot_ack[read_index] ? read_ctx.rcv.nack_cursor :
-                                                  read_ctx.txn.pull_data_q.head;
+  assign ttt_read_idx    = read_idx.ttt;
   assign itt_read_valid  = read_ready && (read_rnr_now ? rnr_credit :
                            read_need.candidate && !read_done.candidate && candidate_credit);
-  assign itt_read_idx    = read_rnr_now ? read_ctx.txn.rnr_q.head :
-                           read_plan.candidate == CAND_PULL_REQ ? read_ctx.txn.pull_q.head :
-                                                                  read_ctx.txn.push_q.head;
+  assign itt_read_idx    = read_rnr_now ? read_idx.rnr : read_idx.candidate;
   assign rnr_issue = itt_read_accept && read_rnr_now;
   assign candidate_issue = itt_read_accept && !read_rnr_now;
 
@@ -479,7 +499,7 @@ module isz_tx_decide #(
   assign build_req.ack = slot_ack[build_index];
   assign build_req.tag = slot_tag[build_index];
   assign build_req.conn = slot_conn[build_index];
-  assign build_req.ctx = slot_ctx[build_index];
+  assign build_req.ctx = build_ctx;
   assign build_req.plan = slot_plan[build_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -490,6 +510,9 @@ module isz_tx_decide #(
 `ifndef SYNTHESIS
   a_grant_expected :
   assert property (@(posedge clk) disable iff (!rst_n) gnt_valid |-> grant_ptr != alloc_ptr);
+
+  a_plan_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) loading |-> loading_index == plan_index);
 
   a_grant_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)

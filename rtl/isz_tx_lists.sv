@@ -267,8 +267,9 @@ module isz_tx_lists #(
   assign data_link_raddr = ready_pop ? ready_head : pool_data_pop ? pool_data_head : pool_req_head;
 
   isz_ram_1r1w #(
-      .DEPTH(CONNS),
-      .WIDTH($bits(conn_t))
+      .DEPTH           (CONNS),
+      .WIDTH           ($bits(conn_t)),
+      .MACRO_ABOVE_BITS(MACRO_ABOVE_BITS)
   ) u_data_link (
       .clk  (clk),
       .re   (data_link_re),
@@ -304,8 +305,9 @@ module isz_tx_lists #(
   );
 
   isz_ram_1r1w #(
-      .DEPTH(CONNS),
-      .WIDTH($bits(conn_t))
+      .DEPTH           (CONNS),
+      .WIDTH           ($bits(conn_t)),
+      .MACRO_ABOVE_BITS(MACRO_ABOVE_BITS)
   ) u_ack_link (
       .clk  (clk),
       .re   (ack_pop),

@@ -51,9 +51,10 @@ module isz_tx_out (
   logic      [RELEASE_W-1:0] release_level;
   logic                      release_pop;
 
-  isz_fifo #(
-      .T    (tx_beat_t),
-      .DEPTH(DIRECT_DEPTH)
+  isz_fifo_ram #(
+      .T               (tx_beat_t),
+      .DEPTH           (DIRECT_DEPTH),
+      .MACRO_ABOVE_BITS(MACRO_ABOVE_BITS)
   ) u_direct (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -66,9 +67,10 @@ module isz_tx_out (
       .level  (direct_level)
   );
 
-  isz_fifo #(
-      .T    (tx_paced_t),
-      .DEPTH(RELEASE_DEPTH)
+  isz_fifo_ram #(
+      .T               (tx_paced_t),
+      .DEPTH           (RELEASE_DEPTH),
+      .MACRO_ABOVE_BITS(MACRO_ABOVE_BITS)
   ) u_release (
       .clk    (clk),
       .rst_n  (rst_n),

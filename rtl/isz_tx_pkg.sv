@@ -8,6 +8,9 @@ package isz_tx_pkg;
   localparam int EVENTS = 4;
   localparam int EVENT_W = 2;
 
+  // Arrays above this size sit in RAM macros
+  localparam int MACRO_ABOVE_BITS = 1024;
+
   // Pacing margins in ns
   localparam int PACE_LEAD_NS = 64;
   localparam int SPLICE_LEAD_NS = 40;

@@ -3,6 +3,7 @@ isz_rue_pkg.sv
 common/isz_fifo.sv
 common/isz_skid.sv
 common/isz_ram_1r1w.sv
+common/isz_fifo_ram.sv
 common/isz_rr_arb.sv
 isz_tx_pkg.sv
 isz_tx_member.sv

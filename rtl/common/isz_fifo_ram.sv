@@ -3,6 +3,7 @@
 module isz_fifo_ram #(
     parameter type T = logic [7:0],
     parameter int DEPTH = 16,
+    parameter int MACRO_ABOVE_BITS = 4096,
     localparam int PTR_W = DEPTH > 1 ? $clog2(DEPTH) : 1,
     localparam int LEVEL_W = $clog2(DEPTH + 1)
 ) (
@@ -66,8 +67,9 @@ module isz_fifo_ram #(
   T ram_rdata;
 
   isz_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(T))
+      .DEPTH           (DEPTH),
+      .WIDTH           ($bits(T)),
+      .MACRO_ABOVE_BITS(MACRO_ABOVE_BITS)
   ) u_ram (
       .clk  (clk),
       .re   (1'b1),

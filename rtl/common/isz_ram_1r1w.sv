@@ -3,6 +3,7 @@
 module isz_ram_1r1w #(
     parameter  int DEPTH  = 64,
     parameter  int WIDTH  = 32,
+    parameter  int MACRO_ABOVE_BITS = 4096,
     localparam int ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -15,10 +16,11 @@ module isz_ram_1r1w #(
 );
 
 `ifdef ISZ_ASAP7_MACROS
-  localparam bit USE_MACROS = DEPTH * WIDTH > 4096;
+  localparam bit HAS_MACROS = 1'b1;
 `else
-  localparam bit USE_MACROS = 1'b0;
+  localparam bit HAS_MACROS = 1'b0;
 `endif
+  localparam bit USE_MACROS = HAS_MACROS && DEPTH * WIDTH > MACRO_ABOVE_BITS;
 
   // Macro shapes, with the placed area in um^2 including a 2 um halo
   localparam int SHAPES = 3;

@@ -1,0 +1,70 @@
+// Transmit scheduler at 256 connections
+
+module isz_tx_sched_c256 (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             init_done,
+    output logic                                             tx_init_done,
+    input  isz_pkg::time_t                                   now,
+    input  isz_pkg::params_t                                 params,
+    input  logic                  [                     3:0] wake_valid,
+    output logic                  [                     3:0] wake_ready,
+    input  isz_pkg::wake_t        [                     3:0] wake,
+    input  logic                                             res_valid,
+    input  isz_rue_pkg::rue_res_t                            res,
+    output logic                                             acq_valid,
+    input  logic                                             acq_ready,
+    output isz_pkg::conn_t                                   acq_conn,
+    input  logic                                             gnt_valid,
+    input  isz_pkg::conn_t                                   gnt_conn,
+    input  isz_pkg::ctx_t                                    gnt_ctx,
+    output logic                                             rel_valid,
+    output isz_pkg::conn_t                                   rel_conn,
+    output isz_pkg::seg_mask_t                               rel_mask,
+    output isz_pkg::ctx_t                                    rel_ctx,
+    input  logic                                             desc_alloc_valid,
+    output logic                                             desc_alloc_ready,
+    input  isz_pkg::pidx_t                                   desc_alloc_idx,
+    input  logic                  [       isz_pkg::POOL_W:0] desc_level,
+    output logic                                             desc_req_valid,
+    input  logic                                             desc_req_ready,
+    output logic                                             desc_req_write,
+    output isz_pkg::pidx_t                                   desc_req_idx,
+    output logic                  [isz_pkg::DESC_GROUPS-1:0] desc_req_mask,
+    output isz_pkg::desc_t                                   desc_req_wdata,
+    input  logic                                             desc_rsp_valid,
+    input  isz_pkg::desc_t                                   desc_rsp_rdata,
+    output logic                                             itt_req_valid,
+    input  logic                                             itt_req_ready,
+    output logic                                             itt_req_write,
+    output isz_pkg::pidx_t                                   itt_req_idx,
+    output logic                  [ isz_pkg::ITT_GROUPS-1:0] itt_req_mask,
+    output isz_pkg::itt_t                                    itt_req_wdata,
+    input  logic                                             itt_rsp_valid,
+    input  isz_pkg::itt_t                                    itt_rsp_rdata,
+    output logic                                             ttt_req_valid,
+    input  logic                                             ttt_req_ready,
+    output logic                                             ttt_req_write,
+    output isz_pkg::pidx_t                                   ttt_req_idx,
+    output logic                  [ isz_pkg::TTT_GROUPS-1:0] ttt_req_mask,
+    output isz_pkg::ttt_t                                    ttt_req_wdata,
+    input  logic                                             ttt_rsp_valid,
+    input  isz_pkg::ttt_t                                    ttt_rsp_rdata,
+    output logic                                             arm_valid,
+    input  logic                                             arm_ready,
+    output isz_pkg::arm_t                                    arm,
+    output logic                                             tx_tvalid,
+    input  logic                                             tx_tready,
+    output logic                  [                   255:0] tx_tdata,
+    output logic                                             tx_tlast,
+    output logic                  [                    63:0] tx_tuser,
+    output isz_pkg::cnt_evt_t                                cnt
+);
+
+  isz_tx_sched #(
+      .CFG(isz_pkg::CFG_C256)
+  ) u_tx_sched (
+      .*
+  );
+
+endmodule
