@@ -105,6 +105,33 @@ module isz_tx_decide #(
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Keep the entry fields the build stage reads
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic itt_t itt_used(itt_t entry);
+    itt_t used;
+    used           = '0;
+    used.st.rsn    = entry.st.rsn;
+    used.st.length = entry.st.length;
+    used.st.handle = entry.st.handle;
+    used.dyn       = entry.dyn;
+    used.q_next    = entry.q_next;
+    return used;
+  endfunction
+
+  function automatic ttt_t ttt_used(ttt_t entry);
+    ttt_t used;
+    used            = '0;
+    used.st.rsn     = entry.st.rsn;
+    used.st.psn     = entry.st.psn;
+    used.st.itt_idx = entry.st.itt_idx;
+    used.st.attempt = entry.st.attempt;
+    used.dyn        = entry.dyn;
+    used.nack_next  = entry.nack_next;
+    used.work_next  = entry.work_next;
+    return used;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Event slots, used in acquire order. The granted context waits in a RAM
   // for the build stage, and the plan and read stages keep only their fields.
   logic       [EVENTS-1:0] slot_ack;
@@ -438,7 +465,7 @@ module isz_tx_decide #(
       .issue  (rnr_issue),
       .credit (rnr_credit),
       .s_valid(itt_rsp_valid && itt_is_rnr[1]),
-      .s_data (itt_rsp_rdata),
+      .s_data (itt_used(itt_rsp_rdata)),
       .m_valid(rnr_valid),
       .m_ready(build_take && build_need.rnr),
       .m_data (build_rnr)
@@ -453,7 +480,7 @@ module isz_tx_decide #(
       .issue  (candidate_issue),
       .credit (candidate_credit),
       .s_valid(itt_rsp_valid && !itt_is_rnr[1]),
-      .s_data (itt_rsp_rdata),
+      .s_data (itt_used(itt_rsp_rdata)),
       .m_valid(candidate_valid),
       .m_ready(build_take && build_need.candidate),
       .m_data (build_candidate)
@@ -468,7 +495,7 @@ module isz_tx_decide #(
       .issue  (ttt_read_accept),
       .credit (ttt_credit),
       .s_valid(ttt_rsp_valid),
-      .s_data (ttt_rsp_rdata),
+      .s_data (ttt_used(ttt_rsp_rdata)),
       .m_valid(ttt_valid),
       .m_ready(build_take && build_need.ttt),
       .m_data (build_ttt)
