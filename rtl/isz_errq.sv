@@ -75,7 +75,7 @@ module isz_errq #(
   assign queue_push  = |stage_valid;
   assign queue_ready = 1'b1;
 
-  isz_fifo #(
+  isz_fifo_ram #(
       .T    (errq_entry_t),
       .DEPTH(DEPTH)
   ) u_queue (

@@ -43,7 +43,10 @@ module isz_regs #(
     output isz_pkg::conn_t                           acq_conn,
     input  logic                                     gnt_valid,
     input  isz_pkg::conn_t                           gnt_conn,
+    // Commands read the control and congestion segments and a few fields for the result
+    /* verilator lint_off UNUSEDSIGNAL */
     input  isz_pkg::ctx_t                            gnt_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                     rel_valid,
     output isz_pkg::conn_t                           rel_conn,
     output isz_pkg::seg_mask_t                       rel_mask,
@@ -291,9 +294,21 @@ module isz_regs #(
   logic        cmd_error;
   logic        cmd_refused;
   // The result registers show part of the context
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t        result_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
+  typedef struct packed {
+    ctx_ctl_t ctl;
+    psn_t     next_psn;
+    psn_t     next_req_psn;
+    psn_t     peer_rcv_base;
+    psn_t     peer_ack_base;
+    psn_t     peer_req_base;
+    psn_t     rcv_base;
+    psn_t     ack_base;
+    psn_t     req_base;
+  } result_t;
+
+  result_t     result;
+  result_t     result_next;
+  logic        setup_done;
   ctx_t        new_ctx;
   seg_mask_t   new_mask;
   logic        refuse;
@@ -311,11 +326,14 @@ module isz_regs #(
   assign acq_valid    = (cmd_state == CMD_ACQUIRE);
   assign acq_conn     = cmd_conn;
 
-  // Apply a command to the granted context
+  // Apply a command to the granted context. A release writes only the
+  // segments of its mask, so the others are left at zero.
   always_comb begin
-    new_ctx  = gnt_ctx;
-    new_mask = '0;
-    refuse   = 1'b0;
+    new_ctx     = '0;
+    new_ctx.ctl = gnt_ctx.ctl;
+    new_ctx.cc  = gnt_ctx.cc;
+    new_mask    = '0;
+    refuse      = 1'b0;
     case (cmd_opcode)
       OPC_SETUP: begin
         refuse                = (gnt_ctx.ctl.state != CONN_IDLE);
@@ -346,6 +364,22 @@ module isz_regs #(
     if (refuse) new_mask = '0;
   end
 
+  // Show the context as the command leaves it, cleared by a setup
+  assign setup_done = (cmd_opcode == OPC_SETUP) && !refuse;
+
+  always_comb begin
+    result_next.ctl           = refuse || (cmd_opcode == OPC_READ) ? gnt_ctx.ctl : new_ctx.ctl;
+    result_next.next_psn      = gnt_ctx.snd.next_psn;
+    result_next.next_req_psn  = gnt_ctx.snd.next_req_psn;
+    result_next.peer_rcv_base = gnt_ctx.peer.rcv_base;
+    result_next.peer_ack_base = gnt_ctx.peer.ack_base;
+    result_next.peer_req_base = gnt_ctx.peer.req_base;
+    result_next.rcv_base      = gnt_ctx.rwin.rcv_base;
+    result_next.ack_base      = gnt_ctx.rwin.ack_base;
+    result_next.req_base      = gnt_ctx.rwin.req_base;
+    if (setup_done) result_next = '{ctl: new_ctx.ctl, default: '0};
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_state   <= CMD_IDLE;
@@ -353,7 +387,7 @@ module isz_regs #(
       cmd_conn    <= '0;
       cmd_error   <= 1'b0;
       cmd_refused <= 1'b0;
-      result_ctx  <= '0;
+      result      <= '0;
     end else begin
       case (cmd_state)
         CMD_IDLE: begin
@@ -377,7 +411,7 @@ module isz_regs #(
           if (gnt_valid) begin
             cmd_refused <= refuse;
             cmd_error   <= refuse;
-            result_ctx  <= refuse || (cmd_opcode == OPC_READ) ? gnt_ctx : new_ctx;
+            result      <= result_next;
             cmd_state   <= (cmd_opcode == OPC_TEARDOWN) && !refuse ? CMD_WALK : CMD_RESPOND;
           end
         end
@@ -512,17 +546,17 @@ module isz_regs #(
           rd_data = {cmd_busy, cmd_error, 3'b0, 11'(cmd_conn), 13'b0, 3'(cmd_opcode)};
         end
         A_RES_CTL: begin
-          rd_data = {result_ctx.ctl.peer_conn, result_ctx.ctl.gen, 3'b0, result_ctx.ctl.ordered,
-                     2'b0, result_ctx.ctl.state};
+          rd_data = {result.ctl.peer_conn, result.ctl.gen, 3'b0, result.ctl.ordered, 2'b0,
+                     result.ctl.state};
         end
-        A_RES_NEXT_PSN:     rd_data = {8'b0, result_ctx.snd.next_psn};
-        A_RES_NEXT_REQ_PSN: rd_data = {8'b0, result_ctx.snd.next_req_psn};
-        A_RES_PEER_RCV:     rd_data = {8'b0, result_ctx.peer.rcv_base};
-        A_RES_PEER_ACK:     rd_data = {8'b0, result_ctx.peer.ack_base};
-        A_RES_PEER_REQ:     rd_data = {8'b0, result_ctx.peer.req_base};
-        A_RES_RCV_BASE:     rd_data = {8'b0, result_ctx.rwin.rcv_base};
-        A_RES_ACK_BASE:     rd_data = {8'b0, result_ctx.rwin.ack_base};
-        A_RES_REQ_BASE:     rd_data = {8'b0, result_ctx.rwin.req_base};
+        A_RES_NEXT_PSN:     rd_data = {8'b0, result.next_psn};
+        A_RES_NEXT_REQ_PSN: rd_data = {8'b0, result.next_req_psn};
+        A_RES_PEER_RCV:     rd_data = {8'b0, result.peer_rcv_base};
+        A_RES_PEER_ACK:     rd_data = {8'b0, result.peer_ack_base};
+        A_RES_PEER_REQ:     rd_data = {8'b0, result.peer_req_base};
+        A_RES_RCV_BASE:     rd_data = {8'b0, result.rcv_base};
+        A_RES_ACK_BASE:     rd_data = {8'b0, result.ack_base};
+        A_RES_REQ_BASE:     rd_data = {8'b0, result.req_base};
         A_DESC_LEVEL:       rd_data = 32'(desc_level);
         A_ITT_LEVEL:        rd_data = 32'(itt_level);
         A_TTT_LEVEL:        rd_data = 32'(ttt_level);
