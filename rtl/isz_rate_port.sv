@@ -6,9 +6,11 @@ module isz_rate_port #(
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
-    // Results of the rate-update engine
+    // Results of the rate-update engine, of which the scheduler takes cwnd and pacing
     input  logic                  res_valid,
+    // verilator lint_off UNUSEDSIGNAL
     input  isz_rue_pkg::rue_res_t res,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                  room,
     // Context store, rate port
     output logic                  acq_valid,
@@ -16,7 +18,10 @@ module isz_rate_port #(
     output isz_pkg::conn_t        acq_conn,
     input  logic                  gnt_valid,
     input  isz_pkg::conn_t        gnt_conn,
+    // The port reads only the control and congestion segments
+    // verilator lint_off UNUSEDSIGNAL
     input  isz_pkg::ctx_t         gnt_ctx,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                  rel_valid,
     output isz_pkg::conn_t        rel_conn,
     output isz_pkg::seg_mask_t    rel_mask,
@@ -37,28 +42,36 @@ module isz_rate_port #(
   // Engine latency plus margin: results already in the pipeline must find a slot
   localparam int ENGINE_SLOTS = 17;
 
-  // Result queue with separate acquire and grant pointers
-  isz_rue_pkg::rue_res_t              results  [DEPTH];
-  logic                  [PTR_W-1:0]  write_ptr;
-  logic                  [PTR_W-1:0]  acquire_ptr;
-  logic                  [PTR_W-1:0]  grant_ptr;
-  logic                  [LEVEL_W-1:0] level;
-  logic                  [LEVEL_W-1:0] unacquired;
-  logic                  [HELD_W-1:0] held;
-  logic                  [2:0]        retrig_level;
-  logic                  [2:0]        retrig_promised;
-  logic                               acquire;
-  logic                               grant;
+  // Part of a result applied under the lock
+  typedef struct packed {
+    gen_t                   gen;
+    isz_rue_pkg::cc_state_t state;
+  } applied_t;
+
+  // Result queue with separate acquire and grant pointers. The connections
+  // sit in flops for the acquire, the rest in a RAM read at the grant.
+  conn_t                 result_conn[DEPTH];
+  logic  [  PTR_W-1:0]   write_ptr;
+  logic  [  PTR_W-1:0]   acquire_ptr;
+  logic  [  PTR_W-1:0]   grant_ptr;
+  logic  [  PTR_W-1:0]   grant_ptr_next;
+  logic  [LEVEL_W-1:0]   level;
+  logic  [LEVEL_W-1:0]   unacquired;
+  logic  [ HELD_W-1:0]   held;
+  logic  [        2:0]   retrig_level;
+  logic  [        2:0]   retrig_promised;
+  logic                  acquire;
+  logic                  grant;
 
   assign room      = (int'(level) + ENGINE_SLOTS) < DEPTH;
   assign acquire   = acq_valid && acq_ready;
   assign grant     = gnt_valid;
   assign acq_valid = (unacquired != 0) && (int'(held) < MAX_HELD) &&
                      (int'(retrig_level) + int'(retrig_promised) < RETRIG_DEPTH);
-  assign acq_conn  = results[acquire_ptr].conn;
+  assign acq_conn  = result_conn[acquire_ptr];
 
   always_ff @(posedge clk) begin
-    if (res_valid) results[write_ptr] <= res;
+    if (res_valid) result_conn[write_ptr] <= res.conn;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -73,31 +86,52 @@ module isz_rate_port #(
     end else begin
       if (res_valid) write_ptr <= write_ptr + 1'b1;
       if (acquire) acquire_ptr <= acquire_ptr + 1'b1;
-      if (grant) grant_ptr <= grant_ptr + 1'b1;
-      level      <= level + LEVEL_W'(res_valid) - LEVEL_W'(grant);
-      unacquired <= unacquired + LEVEL_W'(res_valid) - LEVEL_W'(acquire);
-      held       <= held + HELD_W'(acquire) - HELD_W'(grant);
+      grant_ptr       <= grant_ptr_next;
+      level           <= level + LEVEL_W'(res_valid) - LEVEL_W'(grant);
+      unacquired      <= unacquired + LEVEL_W'(res_valid) - LEVEL_W'(acquire);
+      held            <= held + HELD_W'(acquire) - HELD_W'(grant);
       retrig_promised <= retrig_promised + 3'(acquire) - 3'(grant);
     end
   end
 
-  // Apply the result under the lock and release at once
-  // Only the connection, generation and new state of a queued result are used here
+  // Read the entry of the next grant every cycle. A result is acquired at the
+  // earliest in the cycle after its write and granted after that, so the read
+  // never meets its own write.
+  applied_t current;
+  applied_t written;
+
+  assign written.gen    = res.gen;
+  assign written.state  = res.state;
+  assign grant_ptr_next = grant ? grant_ptr + 1'b1 : grant_ptr;
+
+  isz_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(applied_t))
+  ) u_results (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(grant_ptr_next),
+      .rdata(current),
+      .we   (res_valid),
+      .waddr(write_ptr),
+      .wdata(written)
+  );
+
+  // Apply the result under the lock and release the congestion segment at once
   /* verilator lint_off UNUSEDSIGNAL */
-  isz_rue_pkg::rue_res_t current;
   logic                  retrig_space;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  match;
   logic                  retrigger;
   isz_rue_pkg::rue_evt_t next_evt;
 
-  assign current = results[grant_ptr];
-  assign match   = (gnt_ctx.ctl.gen == current.gen) && (gnt_ctx.ctl.state == CONN_ACTIVE);
+  assign match = (gnt_ctx.ctl.gen == current.gen) && (gnt_ctx.ctl.state == CONN_ACTIVE);
 
   always_comb begin
-    rel_ctx   = gnt_ctx;
-    rel_mask  = '0;
-    retrigger = 1'b0;
+    rel_ctx    = '0;
+    rel_ctx.cc = gnt_ctx.cc;
+    rel_mask   = '0;
+    retrigger  = 1'b0;
     if (match) begin
       rel_ctx.cc.state   = current.state;
       rel_ctx.cc.pending = 1'b0;
@@ -146,7 +180,9 @@ module isz_rate_port #(
   a_no_overflow : assert property (@(posedge clk) disable iff (!rst_n)
     res_valid |-> (int'(level) < DEPTH) || grant);
   a_grant_in_order : assert property (@(posedge clk) disable iff (!rst_n)
-    gnt_valid |-> (gnt_conn == current.conn) && (held != 0));
+    gnt_valid |-> (gnt_conn == result_conn[grant_ptr]) && (held != 0));
+  a_grant_after_write : assert property (@(posedge clk) disable iff (!rst_n)
+    gnt_valid |-> !($past(res_valid) && $past(write_ptr) == grant_ptr));
   a_retrig_space : assert property (@(posedge clk) disable iff (!rst_n)
     grant && retrigger |-> retrig_space);
   a_held_bound : assert property (@(posedge clk) disable iff (!rst_n) int'(held) <= MAX_HELD);
