@@ -272,5 +272,11 @@ Each divide normalizes the divisor to a 16-bit mantissa ``m`` in
 ``m``. The seed is within 2\ :sup:`-13` of ``2^31 / m``. One Newton step,
 applied to the product of the numerator and the seed, brings the relative
 error below 2\ :sup:`-25.5`. A quotient below 2\ :sup:`24` is then within
-0.85 LSB of its exact value and within one LSB of the rounded one. ``scripts/gen_recip_rom.py`` writes the table into
-``rtl/isz_rue_recip_rom.sv``.
+0.85 LSB of its exact value and within one LSB of the rounded one.
+
+The table is not stored whole. ``scripts/gen_recip_rom.py`` fits a line to
+each segment of 32 seeds (a base and a 10-bit slope, 128 segments) and keeps a
+2-bit correction per seed, so ``seed(i) = base - ((slope * (i mod 32)) >> 6) +
+correction`` gives every seed exactly. The script checks all 4,096 seeds before
+it writes ``rtl/isz_rue_recip_rom.sv``. Either divide has its own table,
+because both look up a seed in every cycle.

@@ -111,7 +111,7 @@ Each line is a feature not yet built, a failing test or a missed target.
 | receive throughput | Pool reads in the receive processor issue only into an empty next stage, which removes a combinational loop through the pool arbiter and halves the rate of pull data and NACKs. |
 | targets | Not yet measured: 100 Mpps per direction over 200,000 cycles at 2,048 connections, 99 % of paced packets within 64 ns at 90 % load, and 40 cycles from an ACK to the next transmit decision. |
 | reclaim | The target side does not arm the reclaim timer for TTT entries, and a resync past the retransmit limit sets ERROR without running the reclaim walk. |
-| error queue | `EQ_RESYNC_SENT` entries are not written. The 64 entries sit in flops. |
+| error queue | `EQ_RESYNC_SENT` entries are not written. |
 | list walks | To find the lowest waiting RNR request, the held walk reads up to 16 list entries under one lock, where the rule is 8. |
 | context size | The context is 1,843 bits against a budget of about 1,300, so the context SRAM is 3.8 Mbit at 2,048 connections. |
 | synthesis | `make synth` has run on both transport builds (1,160,889 cells at 256 connections, 1,308,445 at 2,048) and on the units, at the WC corner before placement. Every failing path goes through an unbuffered high-fanout driver, up to 6,656 macro pins on one RAM write mask, and with those drivers disabled the worst slack is +267.56 ps and +463.54 ps. `isz_ctx_store` is 457,888 cells because its line RAMs under 4,096 bits are built from cells and each port's release buffer uses 41 register-file macros. Before placement the timer wheel (WNS -5,557 ps) and the scheduler (-3,346 ps) fail on unbuffered high-fanout nets (see `syn/README.rst`). At 1.16 million cells, the 256-connection build is far past what a layout here can take. `make pnr` has not run. |
