@@ -105,32 +105,72 @@ module isz_tx_decide #(
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Keep the entry fields the build stage reads
+  // Entry fields the build stage reads, buffered in place of whole entries
+  typedef struct packed {
+    rsn_t     rsn;
+    len_t     length;
+    handle_t  handle;
+    itt_dyn_t dyn;
+    pidx_t    q_next;
+  } itt_view_t;
+
+  typedef struct packed {
+    rsn_t     rsn;
+    psn_t     psn;
+    pidx_t    itt_idx;
+    attempt_t attempt;
+    ttt_dyn_t dyn;
+    pidx_t    nack_next;
+    pidx_t    work_next;
+  } ttt_view_t;
+
   // verilator lint_off UNUSEDSIGNAL
-  function automatic itt_t itt_used(itt_t entry);
-    itt_t used;
-    used           = '0;
-    used.st.rsn    = entry.st.rsn;
-    used.st.length = entry.st.length;
-    used.st.handle = entry.st.handle;
-    used.dyn       = entry.dyn;
-    used.q_next    = entry.q_next;
-    return used;
+  function automatic itt_view_t itt_view(itt_t entry);
+    return '{
+        rsn: entry.st.rsn,
+        length: entry.st.length,
+        handle: entry.st.handle,
+        dyn: entry.dyn,
+        q_next: entry.q_next
+    };
   endfunction
 
-  function automatic ttt_t ttt_used(ttt_t entry);
-    ttt_t used;
-    used            = '0;
-    used.st.rsn     = entry.st.rsn;
-    used.st.psn     = entry.st.psn;
-    used.st.itt_idx = entry.st.itt_idx;
-    used.st.attempt = entry.st.attempt;
-    used.dyn        = entry.dyn;
-    used.nack_next  = entry.nack_next;
-    used.work_next  = entry.work_next;
-    return used;
+  function automatic ttt_view_t ttt_view(ttt_t entry);
+    return '{
+        rsn: entry.st.rsn,
+        psn: entry.st.psn,
+        itt_idx: entry.st.itt_idx,
+        attempt: entry.st.attempt,
+        dyn: entry.dyn,
+        nack_next: entry.nack_next,
+        work_next: entry.work_next
+    };
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  function automatic itt_t itt_entry(itt_view_t view);
+    itt_t entry;
+    entry           = '0;
+    entry.st.rsn    = view.rsn;
+    entry.st.length = view.length;
+    entry.st.handle = view.handle;
+    entry.dyn       = view.dyn;
+    entry.q_next    = view.q_next;
+    return entry;
+  endfunction
+
+  function automatic ttt_t ttt_entry(ttt_view_t view);
+    ttt_t entry;
+    entry            = '0;
+    entry.st.rsn     = view.rsn;
+    entry.st.psn     = view.psn;
+    entry.st.itt_idx = view.itt_idx;
+    entry.st.attempt = view.attempt;
+    entry.dyn        = view.dyn;
+    entry.nack_next  = view.nack_next;
+    entry.work_next  = view.work_next;
+    return entry;
+  endfunction
 
   // Event slots, used in acquire order. The granted context waits in a RAM
   // for the build stage, and the plan and read stages keep only their fields.
@@ -449,6 +489,14 @@ module isz_tx_decide #(
     else itt_is_rnr <= {itt_is_rnr[0], rnr_issue};
   end
 
+  itt_view_t rnr_view;
+  itt_view_t candidate_view;
+  ttt_view_t ttt_view_out;
+
+  assign build_rnr       = itt_entry(rnr_view);
+  assign build_candidate = itt_entry(candidate_view);
+  assign build_ttt       = ttt_entry(ttt_view_out);
+
   logic   build_ready;
   logic   rnr_valid;
   logic   candidate_valid;
@@ -457,7 +505,7 @@ module isz_tx_decide #(
   reads_t build_need;
 
   isz_tx_response #(
-      .T    (itt_t),
+      .T    (itt_view_t),
       .DEPTH(2)
   ) u_rnr_response (
       .clk    (clk),
@@ -465,14 +513,14 @@ module isz_tx_decide #(
       .issue  (rnr_issue),
       .credit (rnr_credit),
       .s_valid(itt_rsp_valid && itt_is_rnr[1]),
-      .s_data (itt_used(itt_rsp_rdata)),
+      .s_data (itt_view(itt_rsp_rdata)),
       .m_valid(rnr_valid),
       .m_ready(build_take && build_need.rnr),
-      .m_data (build_rnr)
+      .m_data (rnr_view)
   );
 
   isz_tx_response #(
-      .T    (itt_t),
+      .T    (itt_view_t),
       .DEPTH(2)
   ) u_candidate_response (
       .clk    (clk),
@@ -480,14 +528,14 @@ module isz_tx_decide #(
       .issue  (candidate_issue),
       .credit (candidate_credit),
       .s_valid(itt_rsp_valid && !itt_is_rnr[1]),
-      .s_data (itt_used(itt_rsp_rdata)),
+      .s_data (itt_view(itt_rsp_rdata)),
       .m_valid(candidate_valid),
       .m_ready(build_take && build_need.candidate),
-      .m_data (build_candidate)
+      .m_data (candidate_view)
   );
 
   isz_tx_response #(
-      .T    (ttt_t),
+      .T    (ttt_view_t),
       .DEPTH(2)
   ) u_ttt_response (
       .clk    (clk),
@@ -495,10 +543,10 @@ module isz_tx_decide #(
       .issue  (ttt_read_accept),
       .credit (ttt_credit),
       .s_valid(ttt_rsp_valid),
-      .s_data (ttt_used(ttt_rsp_rdata)),
+      .s_data (ttt_view(ttt_rsp_rdata)),
       .m_valid(ttt_valid),
       .m_ready(build_take && build_need.ttt),
-      .m_data (build_ttt)
+      .m_data (ttt_view_out)
   );
 
   isz_tx_response #(

@@ -1370,3 +1370,12 @@ def test_tx_sched():
     runner.run("tb_tx_sched", "test_tx_sched", sources, "tx_sched/unit",
                parameters={"CONNS": CONNS}, test_dir=str(HERE),
                extra_build_args=[str(runner.ROOT / "lint" / "verilator.vlt")])
+
+
+def test_tx_sched_macros():
+    """Run the same cases with the RAMs mapped to the ASAP7 macro models."""
+    macros = sorted(str(path) for path in (runner.ROOT / "syn" / "macros").glob("*.sv"))
+    sources = runner.read_filelist("isz_tx_sched.f") + macros + [str(HERE / "tb_tx_sched.sv")]
+    runner.run("tb_tx_sched", "test_tx_sched", sources, "tx_sched/unit_macros",
+               parameters={"CONNS": CONNS}, test_dir=str(HERE), defines={"ISZ_ASAP7_MACROS": 1},
+               extra_build_args=[str(runner.ROOT / "lint" / "verilator.vlt")])
