@@ -270,9 +270,9 @@ module isz_tx_decide #(
   assign build_index_next = build_take ? build_index + 1'b1 : build_index;
 
   isz_ram_1r1w #(
-      .DEPTH           (EVENTS),
-      .WIDTH           ($bits(event_ctx_t)),
-      .MACRO_ABOVE_BITS(MACRO_ABOVE_BITS)
+      .DEPTH         (EVENTS),
+      .WIDTH         ($bits(event_ctx_t)),
+      .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_ctx_ram (
       .clk  (clk),
       .re   (1'b1),

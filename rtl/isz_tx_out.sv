@@ -52,9 +52,9 @@ module isz_tx_out (
   logic                      release_pop;
 
   isz_fifo_ram #(
-      .T               (tx_beat_t),
-      .DEPTH           (DIRECT_DEPTH),
-      .MACRO_ABOVE_BITS(MACRO_ABOVE_BITS)
+      .T             (tx_beat_t),
+      .DEPTH         (DIRECT_DEPTH),
+      .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_direct (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -68,9 +68,9 @@ module isz_tx_out (
   );
 
   isz_fifo_ram #(
-      .T               (tx_paced_t),
-      .DEPTH           (RELEASE_DEPTH),
-      .MACRO_ABOVE_BITS(MACRO_ABOVE_BITS)
+      .T             (tx_paced_t),
+      .DEPTH         (RELEASE_DEPTH),
+      .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_release (
       .clk    (clk),
       .rst_n  (rst_n),

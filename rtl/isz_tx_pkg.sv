@@ -9,7 +9,7 @@ package isz_tx_pkg;
   localparam int EVENT_W = 2;
 
   // Arrays above this size sit in RAM macros
-  localparam int MACRO_ABOVE_BITS = 1024;
+  localparam int MACRO_MIN_BITS = 1024;
 
   // Pacing margins in ns
   localparam int PACE_LEAD_NS = 64;
