@@ -121,7 +121,7 @@ Each line is a feature not yet built, a failing test or a missed target.
 | error queue | `EQ_RESYNC_SENT` entries are not written. |
 | list walks | To find the lowest waiting RNR request, the held walk reads up to 16 list entries under one lock, where the rule is 8. |
 | context size | The context is 1,843 bits against a budget of about 1,300, so the context SRAM is 3.8 Mbit at 2,048 connections. |
-| synthesis | `make synth` has run on both transport builds (1,160,889 cells at 256 connections, 1,308,445 at 2,048) and on the units, at the WC corner before placement. Every failing path goes through an unbuffered high-fanout driver, up to 6,656 macro pins on one RAM write mask, and with those drivers disabled the worst slack is +267.56 ps and +463.54 ps. `isz_ctx_store` is 457,888 cells because its line RAMs under 4,096 bits are built from cells and each port's release buffer uses 41 register-file macros. Before placement the timer wheel (WNS -5,564 ps at 2,048 connections, none failing at 256) and the scheduler (-3,346 ps) fail on unbuffered high-fanout nets (see `syn/README.rst`). At 1.16 million cells, the 256-connection build is far past what a layout here can take. Since then the scheduler, registers, rate port and rate-update engine keep their large arrays in RAM macros and, synthesized on their own at 256 connections, take 50,414, 14,760, 9,588 and 32,086 cells. The transport builds have not been run again. `make pnr` has not run. |
+| synthesis | `make synth` has run on both transport builds (1,160,889 cells at 256 connections, 1,308,445 at 2,048) and on the units, at the WC corner before placement. Every failing path goes through an unbuffered high-fanout driver, up to 6,656 macro pins on one RAM write mask, and with those drivers disabled the worst slack is +267.56 ps and +463.54 ps. `isz_ctx_store` is 457,888 cells because its line RAMs under 4,096 bits are built from cells and each port's release buffer uses 41 register-file macros. Before placement the timer wheel (WNS -5,564 ps at 2,048 connections, none failing at 256) and the scheduler (-3,346 ps) fail on unbuffered high-fanout nets (see `syn/README.rst`). At 1.16 million cells, the 256-connection build is far past what a layout here can take. Since then the scheduler, registers, rate port and rate-update engine keep their large arrays in RAM macros and, synthesized on their own at 256 connections, take 50,414, 14,760, 9,588 and 32,086 cells. With them, and the rest as before the split timer wheel, the 256-connection build is 994,585 cells. The full-size build has not been run again. `make pnr` has not run. |
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot. At 2,944 in a level-1 slot, with re-arms, the cascade falls behind and timers fire late (329 ns when the test stopped on its errors). |
 | reset | Reset in mid-traffic and a run from random initial state are not yet tested at the top level. |
 | review cases | The second review's cases are built into the RTL (attempt numbers, PSN map, pull credits, retry receipt, order-wait NACK), but only the PSN map has a directed test (`dv/unit/rx_proc`, retry and resync lookup). The duplicate-RNR-NACK, pull-flood, slow-ULP and loss-behind-RNR tests are not yet written. The 3-bit attempt number wraps after eight RNR answers to one push, so a late NACK of attempt n can match attempt n + 8. |
