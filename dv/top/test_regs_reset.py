@@ -813,10 +813,16 @@ async def test_counters_by_cause(dut):
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_delivery_slot_drops(dut):
     """A burst of twenty pushes with deliveries held: sixteen slots, four drops."""
-    await counters(dut, hold_deliveries=True)
+    await counters(dut, hold_deliveries=True, burst=True)
 
 
-async def counters(dut, hold_deliveries):
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_delivery_slot_drops_spaced(dut):
+    """Twenty pushes one at a time with deliveries held: sixteen slots, four drops."""
+    await counters(dut, hold_deliveries=True, burst=False)
+
+
+async def counters(dut, hold_deliveries, burst=False):
     env = await start_pair(dut, seed=1401)
     model = env.model
     bus = env.regs["a"]
@@ -875,9 +881,12 @@ async def counters(dut, hold_deliveries):
         await settle()
         await check("20 pushes")
     else:
-        cocotb.log.info("20 pushes in a burst with the delivery stream held")
+        cocotb.log.info("20 pushes %s with the delivery stream held",
+                        "in a burst" if burst else "one at a time")
         for psn in range(20):
             peer.send(peer.data(lay.PT_PUSH, loose, loose_peer, psn))
+            if not burst:
+                await wait_drained(env, "a", 50)
         await settle()
         expected[reg.CNT_RX_DROP_NO_SLOT] = 4
         await check("20 pushes with deliveries held")
@@ -1302,6 +1311,7 @@ TESTS = [
     "test_error_queue_order",
     "test_counters_by_cause",
     "test_delivery_slot_drops",
+    "test_delivery_slot_drops_spaced",
     "test_reset_peer_mid_traffic",
     "test_reset_both_mid_traffic",
 ]
@@ -1310,8 +1320,8 @@ KNOWN_ISSUES = {
     "test_setup_window": "a set-up with CMD_CWND of 2 packets sends 12 pushes before the first ACK",
     "test_error_queue_order": "no EQ_RESYNC_SENT entry is written for the resync of a packet that "
                               "reached the retransmit limit",
-    "test_delivery_slot_drops": "a burst of 20 pushes with deliveries held trips the assertion "
-                                "a_acquire_stable in isz_ctx_port",
+    "test_delivery_slot_drops": "a back-to-back burst of 20 pushes with deliveries held trips the "
+                                "assertion a_acquire_stable in isz_ctx_port",
     "test_random_start": "from most random start states an assertion (isz_rst_sync, isz_ctx_lru, "
                          "isz_rue_div) fails at time 0, before the reset has acted",
 }
