@@ -510,6 +510,17 @@ async def test_commands(dut):
     await ClockCycles(dut.clk, 400)
     reclaimed = completions_of(env, "a", fast, lay.ST_RECLAIMED)
     model.check(len(reclaimed) == 5, f"A:{fast}: {len(reclaimed)} RECLAIMED completions of 5")
+
+    # Check that irq follows the queue and IRQ_ENABLE
+    count = await bus_a.read_ok(reg.ERRQ_COUNT)
+    model.check(count > 0 and dut_irq(env, "a") == 1, f"irq {dut_irq(env, 'a')} with {count} "
+                "entries and IRQ_ENABLE set")
+    await bus_a.write_ok(reg.ERRQ_CTRL, 0)
+    await ClockCycles(dut.clk, 2)
+    model.check(dut_irq(env, "a") == 0, "irq high with IRQ_ENABLE clear")
+    await bus_a.write_ok(reg.ERRQ_CTRL, reg.ERRQ_IRQ_ENABLE)
+    await ClockCycles(dut.clk, 2)
+    model.check(dut_irq(env, "a") == 1, "irq low after IRQ_ENABLE was set again")
     entries = await bus_a.error_queue()
     oldest = min(t.accept_ns for t in reclaimed) % lay.TIME_MOD if reclaimed else 0
     mine = [e for e in entries if e[1] == fast]
