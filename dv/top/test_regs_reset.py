@@ -1139,6 +1139,26 @@ async def test_reset_peer_mid_traffic(dut):
     await env.regs["b"].write_ok(reg.ACK_COUNT, 4)
     await env.regs["b"].write_ok(reg.CMD_FLAGS, 1)
 
+    # Fill B's error queue past its depth, so the reset has an overflow and irq to clear
+    stray, stray_peer = 200, 0x1FF
+    env.model_set_up("b", stray, stray_peer, False, "peer")
+    env.wire.forget_flow("peer", stray_peer)
+    await env.regs["b"].set_up(stray, stray_peer, False)
+    start = env.loop.cycle
+    for psn in range(reg.ERRQ_DEPTH + 1):
+        beat = lay.HDR_DATA.pack(ptype=lay.PT_RESYNC, dst_conn=stray, src_conn=stray_peer, psn=psn,
+                                 rsn=psn, itt_idx=psn % 8, t1=env.loop.now_ns() % lay.TIME_MOD,
+                                 code=lay.PT_PUSH)
+        env.feed.sequence += 1
+        heapq.heappush(env.feed.queues["b"], (start + 20 * psn, env.feed.sequence, "peer",
+                                              parse([beat], [0])))
+    await wait_drained(env, "b", 1000)
+    count = await env.regs["b"].read_ok(reg.ERRQ_COUNT)
+    control = await env.regs["b"].read_ok(reg.ERRQ_CTRL)
+    model.check(count == reg.ERRQ_DEPTH and control == reg.ERRQ_IRQ_ENABLE | reg.ERRQ_OVERFLOW
+                and dut_irq(env, "b") == 1, f"B before its reset: ERRQ_COUNT {count}, ERRQ_CTRL "
+                f"{control:#x}, irq {dut_irq(env, 'b')}")
+
     # Let A give up quickly on what B will lose
     await program(env, "a", dict(QUICK, RECLAIM_TIMEOUT=100_000))
     for a_conn, _, _ in pairs:
