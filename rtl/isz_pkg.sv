@@ -467,6 +467,7 @@ package isz_pkg;
     attempt_t            attempt;
     logic                retry;
     logic                resync;
+    logic                resync_sent;
     logic                on_retx;
   } desc_dyn_t;
 

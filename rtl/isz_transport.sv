@@ -66,7 +66,7 @@ module isz_transport #(
 
   localparam int POOL_DEPTH = pool_entries(CFG);
   localparam int NUM_ARM = 4;
-  localparam int NUM_ERRQ = 3;
+  localparam int NUM_ERRQ = 4;
 
   // Reset synchronizer
   logic rst_sync_n;
@@ -790,7 +790,9 @@ module isz_transport #(
       .tx_tdata        (tx_tdata),
       .tx_tlast        (tx_tlast),
       .tx_tuser        (tx_tuser),
-      .cnt             (tx_cnt)
+      .cnt             (tx_cnt),
+      .errq_valid      (errq_valid[3]),
+      .errq            (errq[3])
   );
 
   // Registers, error queue and connection commands

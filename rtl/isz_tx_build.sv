@@ -56,7 +56,9 @@ module isz_tx_build #(
     output logic                   [               TAG_W-1:0] finish_tag,
     output isz_tx_pkg::finish_e                               finish_outcome,
     output isz_pkg::t1_t                                      finish_due,
-    output isz_pkg::cnt_evt_t                                 cnt
+    output isz_pkg::cnt_evt_t                                 cnt,
+    output logic                                              errq_valid,
+    output isz_pkg::errq_entry_t                              errq
 );
 
   // verilator lint_on UNUSEDSIGNAL
@@ -315,8 +317,9 @@ module isz_tx_build #(
         new_entry.dyn.attempt = build_rnr.dyn.attempt + 1'b1;
         new_entry.dyn.retry   = 1'b1;
       end else begin
-        new_entry.dyn.attempt = build_rnr.dyn.attempt;
-        new_entry.dyn.resync  = 1'b1;
+        new_entry.dyn.attempt     = build_rnr.dyn.attempt;
+        new_entry.dyn.resync      = 1'b1;
+        new_entry.dyn.resync_sent = 1'b1;
       end
     end else begin
       new_entry.st.ptype = plan.candidate == CAND_PULL_REQ ? PT_PULL_REQ : PT_PUSH;
@@ -333,10 +336,11 @@ module isz_tx_build #(
   desc_t moved;
 
   always_comb begin
-    moved             = build_desc;
-    moved.dyn.send_t1 = now_low;
-    moved.dyn.on_retx = 1'b0;
-    moved.next        = '0;
+    moved                 = build_desc;
+    moved.dyn.send_t1     = now_low;
+    moved.dyn.on_retx     = 1'b0;
+    moved.dyn.resync_sent = build_desc.dyn.resync;
+    moved.next            = '0;
   end
 
   // Put the decision together
@@ -675,6 +679,27 @@ module isz_tx_build #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cnt <= '0;
     else cnt <= build_take ? d.cnt : '0;
+  end
+
+  // Report the first send of each resync
+  logic resync_first;
+
+  assign resync_first = !req.ack && d.send && d.entry.dyn.resync && (plan.data_path == DATA_RETX ?
+      !build_desc.dyn.resync_sent : plan.data_path == DATA_QUEUES);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) errq_valid <= 1'b0;
+    else errq_valid <= build_take && resync_first;
+  end
+
+  always_ff @(posedge clk) begin
+    if (build_take) begin
+      errq.code  <= EQ_RESYNC_SENT;
+      errq.conn  <= req.conn;
+      errq.psn   <= d.entry.st.psn;
+      errq.rsn   <= d.entry.st.rsn;
+      errq.stamp <= now_low;
+    end
   end
 
 `ifndef SYNTHESIS

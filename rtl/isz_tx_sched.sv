@@ -63,7 +63,9 @@ module isz_tx_sched #(
     output logic                  [                   255:0] tx_tdata,
     output logic                                             tx_tlast,
     output logic                  [                    63:0] tx_tuser,
-    output isz_pkg::cnt_evt_t                                cnt
+    output isz_pkg::cnt_evt_t                                cnt,
+    output logic                                             errq_valid,
+    output isz_pkg::errq_entry_t                             errq
 );
 
   import isz_pkg::*;
@@ -439,7 +441,9 @@ module isz_tx_sched #(
       .finish_tag       (finish_tag),
       .finish_outcome   (finish_outcome),
       .finish_due       (finish_due),
-      .cnt              (cnt)
+      .cnt              (cnt),
+      .errq_valid       (errq_valid),
+      .errq             (errq)
   );
 
   // Pool ports, writes ahead of reads

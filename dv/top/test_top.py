@@ -659,8 +659,6 @@ KNOWN_ISSUES = {
     "test_random_mixed": "a pull on an ordered connection never completes after its data arrives",
     "test_init_and_first_access": "a pull on an ordered connection never completes after its "
                                   "data arrives",
-    "test_answers_rnr_cie": "no EQ_RESYNC_SENT entry is written for the resync after a push "
-                            "completed in error",
 }
 
 

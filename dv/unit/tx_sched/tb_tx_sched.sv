@@ -61,6 +61,8 @@ module tb_tx_sched #(
     output logic                                             tx_tlast,
     output logic                  [                    63:0] tx_tuser,
     output isz_pkg::cnt_evt_t                                cnt,
+    output logic                                             errq_valid,
+    output isz_pkg::errq_entry_t                             errq,
     output logic                  [                    31:0] width_ctx,
     output logic                  [                    31:0] width_desc,
     output logic                  [                    31:0] width_itt,
@@ -153,7 +155,9 @@ module tb_tx_sched #(
       .tx_tdata        (tx_tdata),
       .tx_tlast        (tx_tlast),
       .tx_tuser        (tx_tuser),
-      .cnt             (cnt)
+      .cnt             (cnt),
+      .errq_valid      (errq_valid),
+      .errq            (errq)
   );
 
 endmodule

@@ -86,6 +86,7 @@ class Model:
         self.data_packets = {}
         self.ack_packets = {}
         self.counts = {CNT_TX_PACKETS: 0, CNT_RETRANSMIT: 0, CNT_NACK_SENT: 0, CNT_RESYNC_SENT: 0}
+        self.resyncs_first = []
         self.sent_times = {}
 
     def add_conn(self, conn, ctx):
@@ -235,6 +236,9 @@ class Model:
             self.counts[CNT_RETRANSMIT] += 1
             if dyn["resync"]:
                 self.counts[CNT_RESYNC_SENT] += 1
+                if not dyn["resync_sent"]:
+                    self.resyncs_first.append((conn, st["psn"], st["rsn"]))
+                dyn["resync_sent"] = 1
             self.record_send(conn, {"st": st, "resync": dyn["resync"], "retry": dyn["retry"],
                                     "attempt": dyn["attempt"], "idx": idx}, header["t1"])
             return
@@ -277,6 +281,7 @@ class Model:
             entry["sent"] = True
             if resync:
                 self.counts[CNT_RESYNC_SENT] += 1
+                self.resyncs_first.append((conn, st["psn"], st["rsn"]))
             self.record_send(conn, {"st": st, "resync": int(resync), "retry": int(not resync),
                                     "attempt": attempt}, header["t1"])
             return
@@ -413,6 +418,7 @@ class Bench:
         self.arms = []
         self.releases = 0
         self.cnt_totals = {}
+        self.errq_entries = []
         self.model = Model(self)
         self.tx_init = False
         self.last_activity = 0
@@ -710,6 +716,8 @@ class Bench:
         for bit in range(16):
             if cnt >> bit & 1:
                 self.cnt_totals[bit] = self.cnt_totals.get(bit, 0) + 1
+        if int(dut.errq_valid.value):
+            self.errq_entries.append(ERRQ.unpack(int(dut.errq.value)))
 
         # Pacing times of headers entering the release buffer, for the lateness figure
         out = dut.u_dut.u_out
@@ -854,6 +862,14 @@ class Bench:
                 self.fail(f"counter {bit}: {self.cnt_totals.get(bit, 0)} pulses, expected {want}")
         if self.beats:
             self.fail("packet left open on the stream")
+
+        # One RESYNC_SENT entry for each resync sent for the first time
+        got = sorted((e["conn"], e["psn"], e["rsn"]) for e in self.errq_entries
+                     if e["code"] == EQ_RESYNC_SENT)
+        if len(got) != len(self.errq_entries):
+            self.fail(f"error-queue entries of another code: {self.errq_entries}")
+        if got != sorted(model.resyncs_first):
+            self.fail(f"RESYNC_SENT entries {got}, expected {sorted(model.resyncs_first)}")
 
     def finish(self, name):
         log(f"{name}: {len(self.packets)} packets, {self.releases} releases, "

@@ -98,7 +98,7 @@ DESC_STATIC = Struct(
     ("conn", CONN_W), ("ptype", 4), ("psn", 24), ("rsn", 24), ("req_window", 1),
     ("handle", 48), ("length", 13), ("itt_idx", POOL_W), ("ttt_idx", POOL_W), ("code", 8))
 DESC_DYN = Struct(("send_t1", 32), ("retx_count", 4), ("attempt", 3), ("retry", 1),
-                  ("resync", 1), ("on_retx", 1))
+                  ("resync", 1), ("resync_sent", 1), ("on_retx", 1))
 DESC = Struct(("st", DESC_STATIC), ("dyn", DESC_DYN), ("next", POOL_W))
 
 ITT_STATIC = Struct(("conn", CONN_W), ("rsn", 24), ("tag", 16), ("op", 1), ("length", 13),
@@ -136,6 +136,7 @@ RUE_RES = Struct(("conn", CONN_W), ("gen", 8), ("state", 128), ("cwnd", 24), ("p
 CWND_ONE = 1 << 16
 
 ARM = Struct(("id", CONN_W + 2), ("cancel", 1), ("deadline", 64))
+ERRQ = Struct(("code", 4), ("conn", CONN_W), ("psn", 24), ("rsn", 24), ("stamp", 32))
 
 # Enumerations
 PT_PUSH, PT_PULL_REQ, PT_PULL_DATA, PT_RESYNC = 1, 2, 3, 4
@@ -152,3 +153,4 @@ OP_PUSH, OP_PULL = 0, 1
 TK_RETX = 0
 
 CNT_RETRANSMIT, CNT_NACK_SENT, CNT_RESYNC_SENT, CNT_TX_PACKETS = 7, 8, 10, 12
+EQ_RESYNC_SENT = 3
