@@ -1,16 +1,19 @@
 // Follow-up queue with merging
 
 module isz_rx_fu_queue #(
-    parameter int DEPTH = 6
+    parameter  int DEPTH   = 6,
+    localparam int LEVEL_W = $clog2(DEPTH + 1)
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  s_valid,
     output logic                  s_ready,
     input  isz_loss_pkg::fu_evt_t s_data,
+    output logic                  s_merge,
     output logic                  m_valid,
     input  logic                  m_ready,
-    output isz_loss_pkg::fu_evt_t m_data
+    output isz_loss_pkg::fu_evt_t m_data,
+    output logic [   LEVEL_W-1:0] level
 );
 
   import isz_loss_pkg::*;
@@ -42,6 +45,7 @@ module isz_rx_fu_queue #(
     end
   end
 
+  assign s_merge = merge;
   assign m_valid = used[head];
   assign m_data  = entries[head];
   assign pop     = m_valid && m_ready;
@@ -63,6 +67,11 @@ module isz_rx_fu_queue #(
         tail       <= tail == PTR_W'(DEPTH - 1) ? '0 : tail + 1'b1;
       end
     end
+  end
+
+  always_comb begin
+    level = '0;
+    for (int i = 0; i < DEPTH; i++) level = level + LEVEL_W'(used[i]);
   end
 
   always_ff @(posedge clk) begin

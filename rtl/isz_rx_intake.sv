@@ -155,11 +155,13 @@ module isz_rx_intake #(
       end
       PT_PULL_DATA: begin
         need.cpl  = 1'b1;
+        need.fu   = 1'b1;
         need.wake = 1'b1;
         need.arm  = 1'b1;
       end
       PT_RESYNC: begin
         need.held = 1'b1;
+        need.fu   = 1'b1;
         need.wake = 1'b1;
         need.arm  = 1'b1;
       end

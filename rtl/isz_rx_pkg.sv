@@ -11,6 +11,7 @@ package isz_rx_pkg;
     logic dlv;
     logic cpl;
     logic held;
+    logic fu;
     logic rue;
     logic wake;
     logic arm;

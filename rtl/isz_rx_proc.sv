@@ -699,6 +699,9 @@ module isz_rx_proc #(
   logic                                    wake_push_ready;
   logic                                    arm_push_ready;
   logic                  [OUT_LEVEL_W-1:0] held_level;
+  logic                  [OUT_LEVEL_W-1:0] fu_level;
+  logic                                    fu_merge;
+  logic                                    fu_push;
   logic                  [OUT_LEVEL_W-1:0] rue_level;
   logic                  [OUT_LEVEL_W-1:0] wake_level;
   logic                  [OUT_LEVEL_W-1:0] arm_level;
@@ -740,20 +743,24 @@ module isz_rx_proc #(
       .level  (held_level)
   );
 
-  // Merge follow-ups of one connection, because one walk serves all the ACKs before it. Skip a
-  // follow-up the queue cannot take, so a slow walk never holds up the stream. The retransmit
-  // timer is armed while packets are in flight, and its walk frees what this one would have.
+  // Merge follow-ups of one connection, because one walk serves all the ACKs before it. Skip an
+  // ACK's follow-up the queue cannot take, so a slow walk never holds up the stream. The
+  // retransmit timer is armed while packets are in flight, and its walk frees what this one
+  // would have. Pull data and resyncs reserve their place, because their completion may have
+  // no other walk to carry it.
   isz_rx_fu_queue #(
       .DEPTH(OUT_DEPTH)
   ) u_fu_out (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(d_out && d_act.fu_valid),
+      .s_valid(fu_push),
       .s_ready(fu_push_ready),
       .s_data (fu_in),
+      .s_merge(fu_merge),
       .m_valid(fu_valid),
       .m_ready(fu_ready),
-      .m_data (fu_out)
+      .m_data (fu_out),
+      .level  (fu_level)
   );
 
   assign fu_conn = fu_out.conn;
@@ -808,6 +815,7 @@ module isz_rx_proc #(
   reserve_t reserved_dlv;
   reserve_t reserved_cpl;
   reserve_t reserved_held;
+  reserve_t reserved_fu;
   reserve_t reserved_rue;
   reserve_t reserved_wake;
   reserve_t reserved_arm;
@@ -817,13 +825,18 @@ module isz_rx_proc #(
   rx_need_t give;
 
   assign take = reserve_valid ? reserve : '0;
-  assign give = d_done ? d_need : '0;
+  // Return a follow-up place as the follow-up is posted, because the queue level rises then
+  always_comb begin
+    give    = d_done ? d_need : '0;
+    give.fu = d_out && d_need.fu;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserved_dlv  <= '0;
       reserved_cpl  <= '0;
       reserved_held <= '0;
+      reserved_fu   <= '0;
       reserved_rue  <= '0;
       reserved_wake <= '0;
       reserved_arm  <= '0;
@@ -833,6 +846,7 @@ module isz_rx_proc #(
       reserved_dlv  <= reserved_dlv + reserve_t'(take.dlv) - reserve_t'(give.dlv);
       reserved_cpl  <= reserved_cpl + reserve_t'(take.cpl) - reserve_t'(give.cpl);
       reserved_held <= reserved_held + reserve_t'(take.held) - reserve_t'(give.held);
+      reserved_fu   <= reserved_fu + reserve_t'(take.fu) - reserve_t'(give.fu);
       reserved_rue  <= reserved_rue + reserve_t'(take.rue) - reserve_t'(give.rue);
       reserved_wake <= reserved_wake + reserve_t'(take.wake) - reserve_t'(give.wake);
       reserved_arm  <= reserved_arm + reserve_t'(take.arm) - reserve_t'(give.arm);
@@ -845,10 +859,16 @@ module isz_rx_proc #(
     room.dlv  = dlv_credits > reserved_dlv;
     room.cpl  = cpl_credits > reserved_cpl;
     room.held = reserve_t'(held_level) + reserved_held < reserve_t'(OUT_DEPTH);
+    room.fu   = reserve_t'(fu_level) + reserved_fu < reserve_t'(OUT_DEPTH);
     room.rue  = reserve_t'(rue_level) + reserved_rue < reserve_t'(OUT_DEPTH);
     room.wake = reserve_t'(wake_level) + reserved_wake < reserve_t'(OUT_DEPTH);
     room.arm  = reserve_t'(arm_level) + reserved_arm < reserve_t'(OUT_DEPTH);
   end
+
+  // Leave the reserved places, and one more, to the events that cannot skip. The spare place
+  // keeps the room of a waiting intake head from falling.
+  assign fu_push = d_out && d_act.fu_valid &&
+      (d_need.fu || fu_merge || reserve_t'(fu_level) + reserved_fu + 1'b1 < reserve_t'(OUT_DEPTH));
 
 `ifndef SYNTHESIS
   a_grant_slot_free :
@@ -863,6 +883,7 @@ module isz_rx_proc #(
   a_release_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       d_out |-> (!d_act.held_valid || held_push_ready) &&
+                (!(d_act.fu_valid && d_need.fu) || fu_push_ready) &&
                 (!d_act.rue_valid || rue_push_ready) && (!d_act.wake_valid || wake_push_ready) &&
                 (!d_act.arm_valid || arm_push_ready));
 
@@ -874,7 +895,7 @@ module isz_rx_proc #(
                 (!d_act.arm_valid || d_need.arm));
 
   c_follow_up_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n) d_out && d_act.fu_valid && !fu_push_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) d_out && d_act.fu_valid && !fu_push);
 
   a_credits_positive :
   assert property (@(posedge clk) disable iff (!rst_n)

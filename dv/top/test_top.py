@@ -656,9 +656,6 @@ SINGLE_TESTS = ["test_register_map"]
 KNOWN_ISSUES = {
     "test_push_pull_ordered": "an ordered connection stops after a burst of order-wait refusals, "
                               "with requests never delivered",
-    "test_random_mixed": "a pull on an ordered connection never completes after its data arrives",
-    "test_init_and_first_access": "a pull on an ordered connection never completes after its "
-                                  "data arrives",
 }
 
 
