@@ -146,8 +146,10 @@ module isz_loss #(
   logic      [        1:0] in_flight;
   logic                    room;
 
-  // Every event may push once to each FIFO when it releases
-  assign room = init_done && in_flight < 2'd2 && 2'(requeue_level) + in_flight < 2'(OUT_DEPTH) &&
+  // Every event may push once to each FIFO when it releases. A re-queued event gives back its
+  // own place as it is taken, so a full re-queue FIFO can still drain.
+  assign room = init_done && in_flight < 2'd2 &&
+      3'(requeue_level) + 3'(in_flight) < 3'(OUT_DEPTH) + 3'(requeue_valid) &&
       2'(wake_level) + in_flight < 2'(OUT_DEPTH) && 2'(arm_level) + in_flight < 2'(OUT_DEPTH);
 
   // Prefer re-queued walks, and alternate timer fires with follow-ups. A fire acts on the peer

@@ -433,6 +433,32 @@ async def loss_walk_limit_and_retries(dut):
 
 
 @cocotb.test()
+async def loss_requeue_full(dut):
+    """Walks keep running when both places of the re-queue FIFO are taken."""
+    tb = LossHarness(dut, seed=9)
+    await tb.start()
+    for conn in (2, 3):
+        active(tb, conn, srtt=1000)
+    tb.cw_more = 1
+    tb.follow_up(2)
+    tb.follow_up(3)
+    for _ in range(300):
+        await RisingEdge(dut.clk)
+    busy_calls = len(tb.cw_calls)
+    cocotb.log.info("%d completion walks with the re-queue FIFO full", busy_calls)
+    assert busy_calls > 4, f"walks stopped after {busy_calls} completion walks"
+    tb.cw_more = 0
+    await tb.settle()
+    for _ in range(300):
+        await RisingEdge(dut.clk)
+    settled = len(tb.cw_calls)
+    await tb.settle()
+    for _ in range(300):
+        await RisingEdge(dut.clk)
+    assert len(tb.cw_calls) == settled, "re-queued walks never ended"
+
+
+@cocotb.test()
 async def loss_walk_timing(dut):
     """Measure one follow-up that frees four descriptors and stops at the fifth, and a stream of
     follow-ups on four connections."""
