@@ -441,6 +441,63 @@ async def rx_resync_follow_ups(dut):
     assert tb.out["held"] == [2], f"held walks {tb.out['held']}"
 
 
+@cocotb.test()
+async def rx_back_to_back(dut):
+    """Back-to-back headers of every type to one connection are all taken, in order."""
+    tb = Harness(dut, seed=12)
+    tb.recycle = True
+    tb.activate(1)
+    tb.activate(2, ordered=1)
+    await tb.start()
+    count = 65
+
+    cocotb.log.info("%d resyncs closing fresh PSNs on each connection", count)
+    for conn in (1, 2):
+        for psn in range(count):
+            tb.push(conn, ptype="PT_RESYNC", psn=psn, rsn=psn, itt_idx=psn % 8,
+                    code=E["PT_PUSH"])
+    await tb.settle()
+    assert tb.count("CNT_RX_DROP_NO_SLOT") == 0, f"{tb.count('CNT_RX_DROP_NO_SLOT')} dropped"
+    assert tb.count("CNT_RESYNC_RECEIVED") == 2 * count
+    for conn in (1, 2):
+        closed = [e["psn"] for e in tb.errq if e["conn"] == conn]
+        assert closed == list(range(count)), f"conn {conn} closed {closed}"
+        rwin = tb.get_ctx(conn)["rwin"]
+        assert rwin["rcv_base"] == count and rwin["ack_base"] == count
+    assert tb.get_ctx(2)["rcv"]["next_dlv_rsn"] == count
+
+    cocotb.log.info("%d pushes and %d pull requests on each connection", count, 30)
+    for conn in (1, 2):
+        for index in range(count):
+            psn = count + index
+            tb.push(conn, psn=psn, rsn=psn, itt_idx=index % 8, length=64, handle=psn)
+        for psn in range(30):
+            tb.push(conn, ptype="PT_PULL_REQ", psn=psn, rsn=2 * count + psn, req_window=1,
+                    length=100)
+    await tb.settle()
+    assert tb.count("CNT_RX_DROP_NO_SLOT") == 0, f"{tb.count('CNT_RX_DROP_NO_SLOT')} dropped"
+    for conn in (1, 2):
+        got = [(d["op"], d["rsn"]) for d in tb.dlv if d["conn"] == conn]
+        want = [(0, count + i) for i in range(count)] + [(1, 2 * count + i) for i in range(30)]
+        assert got == want, f"conn {conn} delivered {got}"
+        ctx = tb.get_ctx(conn)
+        assert ctx["rwin"]["rcv_base"] == 2 * count and ctx["rwin"]["req_base"] == 30
+
+    cocotb.log.info("%d ACKs, NACK queries and order-wait NACKs on one connection", count)
+    fu_before = len(tb.out["fu"])
+    for index in range(count):
+        tb.ack(1, rcv_base=index, ack_base=index, req_base=0, echo_t1=index)
+        tb.push(1, ptype="PT_NACK_QUERY", psn=0)
+        tb.push(1, ptype="PT_NACK", nack_kind=E["NK_ORDER_WAIT"], psn=index, rsn=index,
+                itt_idx=index % 8, code=E["PT_PUSH"])
+    await tb.settle()
+    assert tb.count("CNT_RX_DROP_NO_SLOT") == 0, f"{tb.count('CNT_RX_DROP_NO_SLOT')} dropped"
+    assert tb.count("CNT_NACK_RECEIVED") == count
+    notes = [note["psn"] for _, note in tb.out["fu"][fu_before:] if note["valid"]]
+    assert notes == list(range(count)), f"order-wait notes {notes}"
+    assert tb.get_ctx(1)["peer"]["ack_base"] == count - 1
+
+
 def test_rx_proc():
     sources = runner.read_filelist("isz_rx_proc.f") + [str(HERE / "tb_rx_proc.sv")]
     runner.run("tb_rx_proc", "test_rx_proc", sources, "rx_loss/rx_proc", test_dir=HERE)
