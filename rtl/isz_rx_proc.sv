@@ -82,6 +82,13 @@ module isz_rx_proc #(
     output isz_pkg::itt_t                                    itt_req_wdata,
     input  logic                                             itt_rsp_valid,
     input  isz_pkg::itt_t                                    itt_rsp_rdata,
+    // ITT pool, writes
+    output logic                                             itw_req_valid,
+    input  logic                                             itw_req_ready,
+    output logic                                             itw_req_write,
+    output isz_pkg::pidx_t                                   itw_req_idx,
+    output logic                   [isz_pkg::ITT_GROUPS-1:0] itw_req_mask,
+    output isz_pkg::itt_t                                    itw_req_wdata,
     // Counters and error queue
     output isz_pkg::cnt_evt_t                                cnt,
     output logic                                             errq_valid,
@@ -93,7 +100,7 @@ module isz_rx_proc #(
   import isz_loss_pkg::*;
 
   localparam int POOL_DEPTH = pool_entries(CFG);
-  localparam int SLOTS = 4;
+  localparam int SLOTS = 8;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int PENDING = 8;
   localparam int OUT_DEPTH = SLOTS + 2;
@@ -158,6 +165,7 @@ module isz_rx_proc #(
   logic                 b_map_read;
   logic                 b_map_first;
   pidx_t                b_map_idx;
+  logic                 b_room;
   logic                 c_valid;
   logic                 c_go;
   rx_evt_t              c_evt;
@@ -219,7 +227,6 @@ module isz_rx_proc #(
   logic      a_valid;
   logic      a_map_read;
   logic      a_itt_issue;
-  logic      b_free;
   psn_t      ack_offset;
   psn_t      rcv_offset;
   psn_t      req_offset;
@@ -269,11 +276,10 @@ module isz_rx_proc #(
 
   assign a_map_read = evt.ptype == PT_PUSH || evt.ptype == PT_PULL_REQ ||
       (evt.ptype == PT_RESYNC && !a_cls.pull_resync);
-  // Issue a pool read only into an empty next stage, so the read's valid never
-  // waits on a pool ready through the stages behind it
-  assign a_itt_issue = a_valid && !b_valid && a_cls.itt_read && a_cls.itt_in_range && !d_itt_busy;
-  assign a_go = a_valid && b_free && (!(a_cls.itt_read && a_cls.itt_in_range) ||
-                                      (a_itt_issue && itt_req_ready));
+  // Move on a registered room in stage B, so the read's valid never waits on a pool ready
+  // through the stages behind it
+  assign a_itt_issue = a_valid && b_room && a_cls.itt_read && a_cls.itt_in_range;
+  assign a_go = a_valid && b_room && (!(a_cls.itt_read && a_cls.itt_in_range) || itt_req_ready);
   assign evt_ready = a_go;
 
   // PSN map, one RAM per window
@@ -319,24 +325,63 @@ module isz_rx_proc #(
       .wdata(d_act.map_idx)
   );
 
+  // Stage B keeps a spare place, filled only when its head stalls
+  logic    b_load;
+  logic    b_spare_valid;
+  logic    b_spare_next;
+  logic    b_spare_first;
+  rx_evt_t b_spare_evt;
+  rx_cls_t b_spare_cls;
+  slot_t   b_spare_slot;
+  logic    b_spare_map_read;
+  pidx_t   b_spare_map_idx;
+  pidx_t   b_spare_map_current;
+
+  assign b_load = !b_valid || b_go;
+  assign b_spare_map_current = b_spare_first ?
+      (b_spare_cls.req_window ? req_map_rdata : data_map_rdata) : b_spare_map_idx;
+
+  always_comb begin
+    b_spare_next = b_spare_valid;
+    if (b_load) b_spare_next = 1'b0;
+    else if (a_go) b_spare_next = 1'b1;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid     <= 1'b0;
-      b_map_first <= 1'b0;
+      b_valid       <= 1'b0;
+      b_map_first   <= 1'b0;
+      b_spare_valid <= 1'b0;
+      b_spare_first <= 1'b0;
+      b_room        <= 1'b0;
     end else begin
-      if (a_go) b_valid <= 1'b1;
-      else if (b_go) b_valid <= 1'b0;
-      b_map_first <= a_go;
+      if (b_load) b_valid <= b_spare_valid || a_go;
+      b_map_first   <= b_load && !b_spare_valid && a_go;
+      b_spare_valid <= b_spare_next;
+      b_spare_first <= !b_load && a_go;
+      b_room        <= init_done && !b_spare_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (a_go) begin
+    if (b_load && b_spare_valid) begin
+      b_evt      <= b_spare_evt;
+      b_cls      <= b_spare_cls;
+      b_slot     <= b_spare_slot;
+      b_map_read <= b_spare_map_read;
+    end else if (b_load && a_go) begin
       b_evt      <= evt;
       b_cls      <= a_cls;
       b_slot     <= a_slot;
       b_map_read <= a_map_read;
     end
+    if (!b_load && a_go) begin
+      b_spare_evt      <= evt;
+      b_spare_cls      <= a_cls;
+      b_spare_slot     <= a_slot;
+      b_spare_map_read <= a_map_read;
+    end
+    if (b_spare_first) b_spare_map_idx <= b_spare_map_current;
   end
 
   // Follow the PSN map to the TTT entry
@@ -356,7 +401,8 @@ module isz_rx_proc #(
   assign b_hdr = hdr_data_t'(b_evt.hdr);
 
   always_ff @(posedge clk) begin
-    if (b_map_first) b_map_idx <= b_map_current;
+    if (b_load && b_spare_valid) b_map_idx <= b_spare_map_current;
+    else if (b_map_first) b_map_idx <= b_map_current;
   end
   assign b_ttt_need = b_map_read && b_cls.received && 32'(b_map_current) < POOL_DEPTH &&
       ((b_evt.ptype == PT_PUSH && b_hdr.retry) ||
@@ -401,18 +447,28 @@ module isz_rx_proc #(
   logic       c_itt_need;
   logic       c_ttt_need;
 
+  // Take an ITT response straight from the pool when none waits before it, which saves the
+  // cycle through the queue on every pull data
+  logic itt_rsp_queued;
+  itt_t itt_rsp_queue_data;
+  logic itt_rsp_direct;
+
+  assign itt_rsp_direct = itt_rsp_valid && !itt_rsp_queued && c_go && c_itt_need;
+  assign itt_rsp_held   = itt_rsp_queued || itt_rsp_valid;
+  assign itt_rsp        = itt_rsp_queued ? itt_rsp_queue_data : itt_rsp_rdata;
+
   isz_fifo #(
       .T    (itt_t),
       .DEPTH(4)
   ) u_itt_rsp (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(itt_rsp_valid),
+      .s_valid(itt_rsp_valid && !itt_rsp_direct),
       .s_ready(itt_rsp_ready),
       .s_data (itt_rsp_rdata),
-      .m_valid(itt_rsp_held),
-      .m_ready(c_go && c_itt_need),
-      .m_data (itt_rsp),
+      .m_valid(itt_rsp_queued),
+      .m_ready(c_go && c_itt_need && itt_rsp_queued),
+      .m_data (itt_rsp_queue_data),
       .level  (itt_rsp_level)
   );
 
@@ -473,7 +529,6 @@ module isz_rx_proc #(
   assign c_go  = c_valid && (!d_valid || d_done) && (!c_itt_need || itt_rsp_held) &&
       (!c_ttt_need || ttt_rsp_held);
   assign c_free = !c_valid || c_go;
-  assign b_free = !b_valid || b_go;
 
   assign ttt_alloc_ready = c_go && c_act.ttt_take;
 
@@ -566,7 +621,7 @@ module isz_rx_proc #(
   assign d_itt_busy = d_valid && itt_pending != '0;
   assign free_pending = d_valid && d_act.ttt_free && !free_done;
   assign ttt_write_go = d_ttt_busy && ttt_req_ready;
-  assign itt_write_go = d_itt_busy && itt_req_ready;
+  assign itt_write_go = d_itt_busy && itw_req_ready;
 
   assign d_done = d_valid && (!d_ttt_busy || (ttt_write_go && (ttt_pending == ttt_next_onehot))) &&
       (!d_itt_busy || (itt_write_go && (itt_pending == itt_next_onehot))) &&
@@ -595,11 +650,18 @@ module isz_rx_proc #(
   assign ttt_req_mask = d_ttt_busy ? ttt_next.mask : '0;
   assign ttt_req_wdata = ttt_next.data;
 
-  assign itt_req_valid = d_itt_busy || a_itt_issue;
-  assign itt_req_write = d_itt_busy;
-  assign itt_req_idx = d_itt_busy ? itt_next.idx : pidx_t'(a_hdr.itt_idx);
-  assign itt_req_mask = d_itt_busy ? itt_next.mask : '0;
-  assign itt_req_wdata = itt_next.data;
+  // Read the ITT on one port and write it on another, so pull data moves once per cycle
+  assign itt_req_valid = a_itt_issue;
+  assign itt_req_write = 1'b0;
+  assign itt_req_idx   = pidx_t'(a_hdr.itt_idx);
+  assign itt_req_mask  = '0;
+  assign itt_req_wdata = '0;
+
+  assign itw_req_valid = d_itt_busy;
+  assign itw_req_write = 1'b1;
+  assign itw_req_idx   = itt_next.idx;
+  assign itw_req_mask  = itt_next.mask;
+  assign itw_req_wdata = itt_next.data;
 
   assign ttt_free_valid = free_pending;
   assign ttt_free_idx = d_act.ttt_free_idx;
@@ -906,7 +968,10 @@ module isz_rx_proc #(
       (!itt_rsp_valid || itt_rsp_ready) && (!ttt_rsp_valid || ttt_rsp_ready));
 
   a_responses_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) itt_rsp_level <= 3'd2 && ttt_rsp_level <= 3'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) itt_rsp_level <= 3'd3 && ttt_rsp_level <= 3'd2);
+
+  a_spare_blocks_stage_a :
+  assert property (@(posedge clk) disable iff (!rst_n) b_spare_valid |-> !a_go);
 
   a_take_allocated :
   assert property (@(posedge clk) disable iff (!rst_n) ttt_alloc_ready |-> ttt_alloc_valid);

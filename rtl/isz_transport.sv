@@ -169,19 +169,19 @@ module isz_transport #(
       .rsp_rdata  (desc_rsp_rdata)
   );
 
-  // ITT pool: 0 txn, 1 completion walk, 2 scheduler, 3 receive, 4 loss recovery
+  // ITT pool: 0 txn, 1 completion walk, 2 scheduler, 3 receive, 4 loss recovery, 5 receive writes
   logic                                itt_alloc_valid;
   logic                                itt_alloc_ready;
   pidx_t                               itt_alloc_idx;
   logic    [POOL_W:0]                  itt_level;
-  logic    [4:0]                       itt_req_valid;
-  logic    [4:0]                       itt_req_ready;
-  logic    [4:0]                       itt_req_write;
-  pidx_t   [4:0]                       itt_req_idx;
-  logic    [4:0][ITT_GROUPS-1:0]       itt_req_mask;
-  itt_t    [4:0]                       itt_req_wdata;
-  logic    [4:0]                       itt_rsp_valid;
-  itt_t    [4:0]                       itt_rsp_rdata;
+  logic    [5:0]                       itt_req_valid;
+  logic    [5:0]                       itt_req_ready;
+  logic    [5:0]                       itt_req_write;
+  pidx_t   [5:0]                       itt_req_idx;
+  logic    [5:0][ITT_GROUPS-1:0]       itt_req_mask;
+  itt_t    [5:0]                       itt_req_wdata;
+  logic    [5:0]                       itt_rsp_valid;
+  itt_t    [5:0]                       itt_rsp_rdata;
   logic                                itt_free_valid;
   logic                                itt_free_ready;
   pidx_t                               itt_free_idx;
@@ -191,7 +191,7 @@ module isz_transport #(
       .DEPTH  (POOL_DEPTH),
       .NGROUP (ITT_GROUPS),
       .GROUP_W(ITT_GW),
-      .NPORT  (5),
+      .NPORT  (6),
       .NFREE  (1)
   ) u_itt_pool (
       .clk        (clk),
@@ -213,6 +213,11 @@ module isz_transport #(
       .rsp_valid  (itt_rsp_valid),
       .rsp_rdata  (itt_rsp_rdata)
   );
+
+  // The receive write port never reads
+  logic unused_itt_write_rsp;
+
+  assign unused_itt_write_rsp = ^{itt_rsp_valid[5], itt_rsp_rdata[5]};
 
   // TTT pool: 0 receive, 1 txn, 2 scheduler, 3 loss recovery; frees 0 txn, 1 loss recovery, 2 receive
   logic                                ttt_alloc_valid;
@@ -647,6 +652,12 @@ module isz_transport #(
       .itt_req_wdata  (itt_req_wdata[3]),
       .itt_rsp_valid  (itt_rsp_valid[3]),
       .itt_rsp_rdata  (itt_rsp_rdata[3]),
+      .itw_req_valid  (itt_req_valid[5]),
+      .itw_req_ready  (itt_req_ready[5]),
+      .itw_req_write  (itt_req_write[5]),
+      .itw_req_idx    (itt_req_idx[5]),
+      .itw_req_mask   (itt_req_mask[5]),
+      .itw_req_wdata  (itt_req_wdata[5]),
       .ttt_free_valid (ttt_free_valid[2]),
       .ttt_free_ready (ttt_free_ready[2]),
       .ttt_free_idx   (ttt_free_idx[2]),

@@ -78,6 +78,7 @@ class Harness:
         self.counts = [0] * 16
         self.parsed = []
         self.releases = 0
+        self.release_cycles = []
         self.idle_spent = False
         self.recycle = False
         self.recycled = 0
@@ -107,7 +108,7 @@ class Harness:
         for name in ["rx_tvalid", "rx_tlast", "acq_ready", "gnt_valid", "rxd_credit", "rxc_credit",
                      "held_ready", "fu_ready", "rue_ready", "wake_ready", "arm_ready",
                      "ttt_alloc_valid", "ttt_req_ready", "ttt_rsp_valid", "ttt_free_ready",
-                     "itt_req_ready", "itt_rsp_valid"]:
+                     "itt_req_ready", "itt_rsp_valid", "itw_req_ready"]:
             getattr(dut, name).value = 0
         for name in ["rx_tdata", "rx_tuser", "gnt_conn", "gnt_ctx", "ttt_alloc_idx", "ttt_level",
                      "ttt_rsp_rdata", "itt_rsp_rdata", "now"]:
@@ -211,6 +212,7 @@ class Harness:
             rsp = pool.responses.pop(self.cycle, None)
             getattr(dut, prefix + "_rsp_valid").value = int(rsp is not None)
             getattr(dut, prefix + "_rsp_rdata").value = rsp or 0
+        dut.itw_req_ready.value = int(self.chance())
         dut.ttt_alloc_valid.value = int(bool(self.ttt.free))
         dut.ttt_alloc_idx.value = self.ttt.free[0] if self.ttt.free else 0
         dut.ttt_level.value = len(self.ttt.free)
@@ -246,8 +248,9 @@ class Harness:
             self.ctx[conn] = merge(self.ctx[conn], new, ranges, mask)
             self.locked.discard(conn)
             self.releases += 1
+            self.release_cycles.append(self.cycle)
 
-        for pool, prefix in ((self.ttt, "ttt"), (self.itt, "itt")):
+        for pool, prefix in ((self.ttt, "ttt"), (self.itt, "itw"), (self.itt, "itt")):
             if int(getattr(dut, prefix + "_req_valid").value) and \
                     int(getattr(dut, prefix + "_req_ready").value):
                 idx = int(getattr(dut, prefix + "_req_idx").value)

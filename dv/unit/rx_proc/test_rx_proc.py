@@ -1,5 +1,6 @@
 """Receive processor unit tests."""
 
+import os
 import sys
 from pathlib import Path
 
@@ -13,6 +14,9 @@ from common import runner  # noqa: E402
 from harness import E, T, Harness  # noqa: E402
 
 WITH_ULP = E["TTT_WITH_ULP"]
+
+# The rate case runs on its own build with more connections
+RATE_CONNS = int(os.environ.get("RX_RATE_CONNS", "0"))
 
 
 def bits(value, count=128):
@@ -498,6 +502,41 @@ async def rx_back_to_back(dut):
     assert tb.get_ctx(1)["peer"]["ack_base"] == count - 1
 
 
+@cocotb.test(skip=RATE_CONNS == 0)
+async def rx_pull_data_rate(dut):
+    """Pull data for sixteen connections back to back is taken at one packet per cycle."""
+    conns = RATE_CONNS
+    tb = Harness(dut, seed=13, conns=conns)
+    for conn in range(conns):
+        tb.activate(conn)
+    await tb.start()
+    count = 4 * conns
+    for index in range(count):
+        conn = index % conns
+        idx = index
+        tb.itt.put(idx, st=dict(conn=conn, rsn=index, op=1, tag=index), dyn=dict(state=E["ITT_SENT"]))
+    for index in range(count):
+        conn = index % conns
+        tb.push(conn, ptype="PT_PULL_DATA", psn=index // conns, rsn=index, itt_idx=index, length=8)
+    await tb.settle()
+    assert len(tb.cpl) == count, f"{len(tb.cpl)} completions for {count} pull data"
+    assert [c["tag"] for c in sorted(tb.cpl, key=lambda c: c["tag"])] == list(range(count))
+    cycles = tb.release_cycles[-count:]
+    window = 16
+    best = min(cycles[i + window - 1] - cycles[i] + 1 for i in range(count - window + 1))
+    total = cycles[-1] - cycles[0] + 1
+    cocotb.log.info("%d pull data released in %d cycles, best %d in %d cycles", count, total,
+                    window, best)
+    assert best <= window + 1, f"peak rate {window} packets in {best} cycles"
+
+
 def test_rx_proc():
     sources = runner.read_filelist("isz_rx_proc.f") + [str(HERE / "tb_rx_proc.sv")]
     runner.run("tb_rx_proc", "test_rx_proc", sources, "rx_loss/rx_proc", test_dir=HERE)
+
+
+def test_rx_proc_rate():
+    sources = runner.read_filelist("isz_rx_proc.f") + [str(HERE / "tb_rx_proc.sv")]
+    runner.run("tb_rx_proc", "test_rx_proc", sources, "rx_loss/rx_proc_rate", test_dir=HERE,
+               parameters={"CONNS": 16}, testcase="rx_pull_data_rate",
+               extra_env={"RX_RATE_CONNS": "16"})
