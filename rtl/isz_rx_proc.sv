@@ -808,8 +808,8 @@ module isz_rx_proc #(
   // Merge follow-ups of one connection, because one walk serves all the ACKs before it. Skip an
   // ACK's follow-up the queue cannot take, so a slow walk never holds up the stream. The
   // retransmit timer is armed while packets are in flight, and its walk frees what this one
-  // would have. Pull data and resyncs reserve their place, because their completion may have
-  // no other walk to carry it.
+  // would have. Pull data, resyncs and order-wait NACKs reserve their place, because a
+  // completion or an order-wait note may have no other walk to carry it.
   isz_rx_fu_queue #(
       .DEPTH(OUT_DEPTH)
   ) u_fu_out (
