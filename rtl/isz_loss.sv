@@ -767,7 +767,9 @@ module isz_loss #(
       S_FINISH: begin
         case (finish_step)
           2'd0: begin
-            arm_t1  <= cur.dyn.send_t1 + (cur_before_rack ? t1_t'(rack_sum) : rto);
+            // A walk that freed a received packet has returned the timeout to its base value
+            arm_t1  <= cur.dyn.send_t1 + (cur_before_rack ? t1_t'(rack_sum) :
+                                          progress ? t1_t'(rto_base) : rto);
             arm_gap <= t1_t'(params.lost_nack_timeout_ns);
           end
           2'd1: if (stopped) arm_gap <= arm_t1 - now_t1;

@@ -433,6 +433,26 @@ async def loss_walk_limit_and_retries(dut):
 
 
 @cocotb.test()
+async def loss_backoff_reset_arm(dut):
+    """A follow-up that frees a received packet arms the next one with the base timeout."""
+    tb = LossHarness(dut, seed=10)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 1, srtt=1500, rto_backoff=3, rack_t1=t1 - 100)
+    idxs = tb.send_list(1, [dict(st=dict(psn=p), dyn=dict(send_t1=t1 + p)) for p in range(3)])
+    tb.set_ctx(1, peer=dict(rcv_base=1, ack_base=1))
+    tb.follow_up(1)
+    await tb.settle()
+    assert tb.desc_freed == idxs[:1]
+    assert tb.get_ctx(1)["snd"]["rto_backoff"] == 0
+    arm = tb.out["arm"][-1]
+    assert arm["conn"] == 1 and arm["kind"] == E["TK_RETX"] and arm["cancel"] == 0
+    rto = max(2000, 2 * 1500)
+    expected = tb.now() + ((t1 + 1 + rto - tb.now()) & 0xFFFFFFFF)
+    assert abs(arm["deadline"] - expected) < 50, f"deadline {arm['deadline']}, expected {expected}"
+
+
+@cocotb.test()
 async def loss_requeue_full(dut):
     """Walks keep running when both places of the re-queue FIFO are taken."""
     tb = LossHarness(dut, seed=9)
