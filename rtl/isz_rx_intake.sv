@@ -156,16 +156,19 @@ module isz_rx_intake #(
       end
       PT_PULL_DATA: begin
         need.cpl  = 1'b1;
+        need.fu   = 1'b1;
         need.wake = 1'b1;
         need.arm  = 1'b1;
       end
       PT_RESYNC: begin
         need.held    = 1'b1;
+        need.fu      = 1'b1;
         need.wake    = 1'b1;
         need.arm     = 1'b1;
         need.reclaim = 1'b1;
       end
       PT_NACK: begin
+        need.fu   = data_view.nack_kind == NK_ORDER_WAIT;
         need.rue  = 1'b1;
         need.arm  = 1'b1;
         need.wake = 1'b1;

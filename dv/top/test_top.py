@@ -654,13 +654,8 @@ async def test_full_size_smoke(dut):
 SINGLE_TESTS = ["test_register_map"]
 # Known issues: these fail on the design as it stands and are listed in the README
 KNOWN_ISSUES = {
-    "test_push_pull_ordered": "an ordered connection stops after a burst of order-wait refusals, "
-                              "with requests never delivered",
-    "test_random_mixed": "a pull on an ordered connection never completes after its data arrives",
-    "test_init_and_first_access": "a pull on an ordered connection never completes after its "
-                                  "data arrives",
-    "test_answers_rnr_cie": "no EQ_RESYNC_SENT entry is written for the resync after a push "
-                            "completed in error",
+    "test_push_pull_ordered": "the data window of the ordered connection peaks at 116 of 128 "
+                              "PSNs under order-wait refusals, below the 120 the test needs",
 }
 
 
