@@ -1349,8 +1349,6 @@ TESTS = [
 # Known issues: these fail on the design as it stands
 KNOWN_ISSUES = {
     "test_setup_window": "a set-up with CMD_CWND of 2 packets sends 12 pushes before the first ACK",
-    "test_error_queue_order": "no EQ_RESYNC_SENT entry is written for the resync of a packet that "
-                              "reached the retransmit limit",
     "test_delivery_slot_drops": "a back-to-back burst of 20 pushes with deliveries held trips the "
                                 "assertion a_acquire_stable in isz_ctx_port",
     "test_random_start": "from most random start states an assertion (isz_rst_sync, isz_ctx_lru, "

@@ -124,7 +124,6 @@ Each line is a feature not yet built, a failing test or a missed target.
 | pacing target | `test_pacing` fails: at 90 Mpps on 2,048 paced connections 73.5 % of pushes leave within 64 ns of their pacing time (p99 1,979 ns late) and 1,994 of 5,891 leave up to 24 ns early. The run also sees 53 pushes sent again after the peer acknowledged them, and the request port takes 0.200 of the 0.225 requests per cycle offered. |
 | ACK-to-decision target | `test_ack_to_decision` fails: its one data-window sample at full load takes 429 cycles port to port, and the `a_acquire_stable` assertion then stops the run after about 14,900 cycles of load. `test_ack_to_decision_quiet`, with one other connection pair busy, fails too: a data-window ACK reaches the next push in 35 to 160 cycles port to port. |
 | congestion window | A connection set up with `CMD_CWND` of 4 packets sends 96 pushes with none acknowledged, so the congestion window does not limit new data and the congestion-window case of the ACK-to-decision figure cannot be measured (`test_ack_to_decision_quiet`). `test_setup_window` sees the same with `CMD_CWND` of 2 packets, with 12 pushes sent before the first ACK. |
-| error queue | `EQ_RESYNC_SENT` entries are not written, so `test_error_queue_order` fails. |
 | context size | The context is 1,843 bits against a budget of about 1,300, so the context SRAM is 3.8 Mbit at 2,048 connections. |
 | synthesis | `make synth` has run on both transport builds (1,160,889 cells at 256 connections, 1,308,445 at 2,048) and on the units, at the WC corner before placement. Every failing path goes through an unbuffered high-fanout driver, up to 6,656 macro pins on one RAM write mask, and with those drivers disabled the worst slack is +267.56 ps and +463.54 ps. `isz_ctx_store` is 457,888 cells because its line RAMs under 4,096 bits are built from cells and each port's release buffer uses 41 register-file macros. Before placement the timer wheel (WNS -5,564 ps at 2,048 connections, none failing at 256) and the scheduler (-3,346 ps) fail on unbuffered high-fanout nets (see `syn/README.rst`). At 1.16 million cells, the 256-connection build is far past what a layout here can take. Since then the scheduler, registers, rate port and rate-update engine keep their large arrays in RAM macros and, synthesized on their own at 256 connections, take 50,414, 14,760, 9,588 and 32,086 cells. With them, and the rest as before the split timer wheel, the 256-connection build is 994,585 cells. The full-size build has not been run again. `make pnr` has not run. |
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot. At 2,944 in a level-1 slot, with re-arms, the cascade falls behind and timers fire late (329 ns when the test stopped on its errors). |
