@@ -61,8 +61,9 @@ module isz_ctx_bank #(
       assign wdata = init_valid ? '0 : writeback_data[LSB+:WIDTH];
 
       isz_ram_sp #(
-          .DEPTH(ROWS),
-          .WIDTH(WIDTH)
+          .DEPTH       (ROWS),
+          .WIDTH       (WIDTH),
+          .ALWAYS_MACRO(1'b1)
       ) u_ram (
           .clk  (clk),
           .en   (en),

@@ -19,6 +19,7 @@ module isz_ctx_line_ram #(
     input  logic                            grant_valid,
     input  logic               [LINE_W-1:0] grant_line,
     input  isz_pkg::seg_mask_t              grant_dirty,
+    input  logic                            grant_fill,
     output isz_pkg::ctx_t                   grant_data,
 
     input  logic                            writeback_valid,
@@ -29,14 +30,25 @@ module isz_ctx_line_ram #(
 
   // Fills write only the clean copy and releases only the dirty copy, so the two never compete
   // for a write port. The slice reads each segment from the copy its dirty bit names, and never
-  // asks for one dirty segment for both a grant and a write-back in the same cycle.
+  // asks for one dirty segment for both a grant and a write-back in the same cycle. A grant
+  // straight from a fill takes the bank data instead.
   logic               [isz_pkg::CTX_W-1:0] grant_bits;
   logic               [isz_pkg::CTX_W-1:0] writeback_bits;
   isz_pkg::seg_mask_t                      grant_from_dirty;
+  isz_pkg::seg_mask_t                      grant_from_clean;
+  logic                                    grant_from_fill;
 
+  // Register the source of each segment
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) grant_from_dirty <= '0;
-    else if (grant_valid) grant_from_dirty <= grant_dirty;
+    if (!rst_n) begin
+      grant_from_dirty <= '0;
+      grant_from_clean <= '0;
+      grant_from_fill  <= 1'b0;
+    end else begin
+      grant_from_dirty <= grant_valid ? grant_dirty : '0;
+      grant_from_clean <= grant_valid ? ~grant_dirty : '0;
+      grant_from_fill  <= grant_fill;
+    end
   end
 
   for (genvar s = 0; s < isz_pkg::NUM_SEGS; s++) begin : g_segment
@@ -56,8 +68,9 @@ module isz_ctx_line_ram #(
     assign dirty_we    = release_valid && release_mask[s];
 
     isz_ram_1r1w #(
-        .DEPTH(LINES),
-        .WIDTH(WIDTH)
+        .DEPTH       (LINES),
+        .WIDTH       (WIDTH),
+        .ALWAYS_MACRO(1'b1)
     ) u_clean (
         .clk  (clk),
         .re   (clean_re),
@@ -69,8 +82,9 @@ module isz_ctx_line_ram #(
     );
 
     isz_ram_1r1w #(
-        .DEPTH(LINES),
-        .WIDTH(WIDTH)
+        .DEPTH       (LINES),
+        .WIDTH       (WIDTH),
+        .ALWAYS_MACRO(1'b1)
     ) u_dirty (
         .clk  (clk),
         .re   (dirty_re),
@@ -81,7 +95,9 @@ module isz_ctx_line_ram #(
         .wdata(release_data[LSB+:WIDTH])
     );
 
-    assign grant_bits[LSB+:WIDTH]     = grant_from_dirty[s] ? dirty_rdata : clean_rdata;
+    assign grant_bits[LSB+:WIDTH] = ({WIDTH{grant_from_dirty[s]}} & dirty_rdata)
+        | ({WIDTH{grant_from_clean[s]}} & clean_rdata)
+        | ({WIDTH{grant_from_fill}} & fill_data[LSB+:WIDTH]);
     assign writeback_bits[LSB+:WIDTH] = dirty_rdata;
 
 `ifndef SYNTHESIS
@@ -99,6 +115,9 @@ module isz_ctx_line_ram #(
   assign writeback_data = isz_pkg::ctx_t'(writeback_bits);
 
 `ifndef SYNTHESIS
+  a_one_grant_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(grant_valid && grant_fill));
+
   a_clean_read_during_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid && fill_valid |-> grant_line != fill_line);

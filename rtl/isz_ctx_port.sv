@@ -192,7 +192,8 @@ module isz_ctx_port #(
   end
 
   // Buffer released contexts here, because any number of ports can release into one slice in a
-  // cycle and the slice writes one release per cycle.
+  // cycle and the slice writes one release per cycle. The write enable is rel_valid alone, to
+  // keep the slot match off the enable net of every macro. A release always matches a slot.
   isz_ram_1r1w #(
       .DEPTH(MAX_HELD),
       .WIDTH(isz_pkg::CTX_W)
@@ -201,7 +202,7 @@ module isz_ctx_port #(
       .re   (drain_take),
       .raddr(drain_slot),
       .rdata(release_bits),
-      .we   (rel_valid && release_hit),
+      .we   (rel_valid),
       .waddr(release_slot),
       .wdata(rel_ctx)
   );

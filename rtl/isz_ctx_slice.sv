@@ -27,10 +27,8 @@ module isz_ctx_slice #(
     input  logic          [PORTS-1:0]             grant_valid,
     input  logic          [PORTS-1:0][SLOT_W-1:0] grant_slot,
     input  logic          [PORTS-1:0][LINE_W-1:0] grant_line,
-    output logic          [PORTS-1:0]             grant_read_take,
-    output logic          [PORTS-1:0]             grant_fill_take,
-    output isz_pkg::ctx_t                         read_data,
-    output isz_pkg::ctx_t                         fill_data,
+    output logic          [PORTS-1:0]             grant_take,
+    output isz_pkg::ctx_t                         grant_data,
 
     input  logic               [PORTS-1:0]             drain_valid,
     input  logic               [PORTS-1:0][SLOT_W-1:0] drain_slot,
@@ -123,7 +121,10 @@ module isz_ctx_slice #(
   isz_pkg::seg_mask_t                                     writeback_write_mask;
   logic                                                   fill_write_valid;
   line_t                                                  fill_write_line;
+  isz_pkg::ctx_t                                          fill_data;
   isz_pkg::ctx_t                                          writeback_data;
+  logic               [          PORTS-1:0]               grant_fill_take;
+  logic               [          PORTS-1:0]               grant_read_take;
 
   // Grant reads
   logic               [          PORTS-1:0]               grant_request;
@@ -265,11 +266,12 @@ module isz_ctx_slice #(
 
   // Share the dirty copy's read port between grants and write-backs, taking turns when a
   // waiting grant needs a segment that the write-back reads. The write-back looks at every
-  // waiting grant rather than the arbiter's pick to keep the pick off its path.
+  // waiting grant rather than the arbiter's pick to keep the pick off its path. A grant
+  // straight from a fill goes first, because the slice has one grant data bus.
   assign writeback_needed = evict_valid && evict_head.mask != '0;
   assign read_contention = (grant_request & port_conflict) != '0;
   assign writeback_go = writeback_needed && fill_ready && (writeback_first || !read_contention);
-  assign grant_read_go = grant_pick != '0 && !(writeback_go && pick_conflict);
+  assign grant_read_go = grant_pick != '0 && !fill_grant && !(writeback_go && pick_conflict);
   assign evict_pop = evict_valid && fill_ready && (writeback_go || !writeback_needed);
   assign grant_read_take = grant_read_go ? grant_pick : '0;
 
@@ -323,6 +325,8 @@ module isz_ctx_slice #(
     grant_fill_take = '0;
     if (fill_grant) grant_fill_take[fill_owner.port] = 1'b1;
   end
+
+  assign grant_take = grant_read_take | grant_fill_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,7 +452,8 @@ module isz_ctx_slice #(
       .grant_valid    (grant_read_go),
       .grant_line     (grant_pick_line),
       .grant_dirty    (grant_pick_dirty),
-      .grant_data     (read_data),
+      .grant_fill     (fill_grant),
+      .grant_data     (grant_data),
       .writeback_valid(writeback_go),
       .writeback_line (evict_head.line),
       .writeback_mask (evict_head.mask),
@@ -513,8 +518,8 @@ module isz_ctx_slice #(
   a_owner_port_exists :
   assert property (@(posedge clk) disable iff (!rst_n) fill_go |-> 32'(fill_owner.port) < PORTS);
 
-  a_one_grant_per_port :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant_read_take & grant_fill_take) == '0);
+  a_one_grant_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_take));
 
   a_evict_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) evict_push |-> evict_ready);

@@ -56,15 +56,12 @@ module isz_ctx_store #(
   logic               [SLICES-1:0][ PORTS-1:0] drain_here;
   logic               [SLICES-1:0][ PORTS-1:0] slice_admit_take;
   logic               [SLICES-1:0][LINE_W-1:0] slice_admit_line;
-  logic               [SLICES-1:0][ PORTS-1:0] slice_grant_read;
-  logic               [SLICES-1:0][ PORTS-1:0] slice_grant_fill;
+  logic               [SLICES-1:0][ PORTS-1:0] slice_grant_take;
   logic               [SLICES-1:0][ PORTS-1:0] slice_drain_take;
-  isz_pkg::ctx_t      [SLICES-1:0]             slice_read_data;
-  isz_pkg::ctx_t      [SLICES-1:0]             slice_fill_data;
+  isz_pkg::ctx_t      [SLICES-1:0]             slice_grant_data;
 
   // Grant output selects
-  slice_t             [ PORTS-1:0]             gnt_slice;
-  logic               [ PORTS-1:0]             gnt_from_fill;
+  logic               [ PORTS-1:0][SLICES-1:0] gnt_from;
 
   // Sweep every bank row to zero after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -140,10 +137,8 @@ module isz_ctx_store #(
         .grant_valid    (grant_here[s]),
         .grant_slot     (grant_slot),
         .grant_line     (grant_line),
-        .grant_read_take(slice_grant_read[s]),
-        .grant_fill_take(slice_grant_fill[s]),
-        .read_data      (slice_read_data[s]),
-        .fill_data      (slice_fill_data[s]),
+        .grant_take     (slice_grant_take[s]),
+        .grant_data     (slice_grant_data[s]),
         .drain_valid    (drain_here[s]),
         .drain_slot     (drain_slot),
         .drain_line     (drain_line),
@@ -161,40 +156,36 @@ module isz_ctx_store #(
       drain_take[p] = 1'b0;
       for (int s = 0; s < SLICES; s++) begin
         admit_take[p] = admit_take[p] | slice_admit_take[s][p];
-        grant_take[p] = grant_take[p] | slice_grant_read[s][p] | slice_grant_fill[s][p];
+        grant_take[p] = grant_take[p] | slice_grant_take[s][p];
         drain_take[p] = drain_take[p] | slice_drain_take[s][p];
       end
       admit_line[p] = slice_admit_line[slice_t'(admit_conn[p])];
     end
   end
 
-  // Register grants and their data source
+  // Register grants and their slice
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gnt_valid     <= '0;
-      gnt_conn      <= '0;
-      gnt_slice     <= '0;
-      gnt_from_fill <= '0;
+      gnt_valid <= '0;
+      gnt_conn  <= '0;
+      gnt_from  <= '0;
     end else begin
       gnt_valid <= grant_take;
       for (int p = 0; p < PORTS; p++) begin
-        if (grant_take[p]) begin
-          gnt_conn[p]      <= grant_conn[p];
-          gnt_slice[p]     <= slice_t'(grant_conn[p]);
-          gnt_from_fill[p] <= 1'b0;
-          for (int s = 0; s < SLICES; s++) begin
-            if (slice_grant_fill[s][p]) gnt_from_fill[p] <= 1'b1;
-          end
-        end
+        if (grant_take[p]) gnt_conn[p] <= grant_conn[p];
+        for (int s = 0; s < SLICES; s++) gnt_from[p][s] <= slice_grant_take[s][p];
       end
     end
   end
 
-  // Grant data comes straight from the line RAM or bank outputs, to avoid a context-wide
-  // register per port. Clients must capture it in the gnt_valid cycle.
+  // Grant data comes straight from each slice's grant bus, to avoid a context-wide register
+  // per port. Clients must capture it in the gnt_valid cycle.
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      gnt_ctx[p] = gnt_from_fill[p] ? slice_fill_data[gnt_slice[p]] : slice_read_data[gnt_slice[p]];
+      gnt_ctx[p] = '0;
+      for (int s = 0; s < SLICES; s++) begin
+        gnt_ctx[p] = gnt_ctx[p] | ({isz_pkg::CTX_W{gnt_from[p][s]}} & slice_grant_data[s]);
+      end
     end
   end
 
@@ -207,7 +198,7 @@ module isz_ctx_store #(
   logic           [PORTS-1:0]               order_error;
   logic           [PORTS-1:0]               release_error;
   logic           [PORTS-1:0]               holder_error;
-  logic           [PORTS-1:0][2*SLICES-1:0] grant_sources;
+  logic           [PORTS-1:0][  SLICES-1:0] grant_sources;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
@@ -217,10 +208,7 @@ module isz_ctx_store #(
         if (held_valid[p][k] && held_conn[p][k] == rel_conn[p]) release_error[p] = 1'b0;
       end
       if (gnt_valid[p] && gnt_conn[p] == rel_conn[p]) release_error[p] = 1'b0;
-      for (int s = 0; s < SLICES; s++) begin
-        grant_sources[p][2*s]   = slice_grant_read[s][p];
-        grant_sources[p][2*s+1] = slice_grant_fill[s][p];
-      end
+      for (int s = 0; s < SLICES; s++) grant_sources[p][s] = slice_grant_take[s][p];
       holder_error[p] = 1'b0;
       for (int q = 0; q < PORTS; q++) begin
         for (int k = 0; k < MAX_HELD; k++) begin

@@ -1,0 +1,25 @@
+// Context store at 256 connections
+
+module isz_ctx_store_c256 (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    output logic                                            init_done,
+    input  logic               [isz_pkg::NUM_CTX_PORTS-1:0] acq_valid,
+    output logic               [isz_pkg::NUM_CTX_PORTS-1:0] acq_ready,
+    input  isz_pkg::conn_t     [isz_pkg::NUM_CTX_PORTS-1:0] acq_conn,
+    output logic               [isz_pkg::NUM_CTX_PORTS-1:0] gnt_valid,
+    output isz_pkg::conn_t     [isz_pkg::NUM_CTX_PORTS-1:0] gnt_conn,
+    output isz_pkg::ctx_t      [isz_pkg::NUM_CTX_PORTS-1:0] gnt_ctx,
+    input  logic               [isz_pkg::NUM_CTX_PORTS-1:0] rel_valid,
+    input  isz_pkg::conn_t     [isz_pkg::NUM_CTX_PORTS-1:0] rel_conn,
+    input  isz_pkg::seg_mask_t [isz_pkg::NUM_CTX_PORTS-1:0] rel_mask,
+    input  isz_pkg::ctx_t      [isz_pkg::NUM_CTX_PORTS-1:0] rel_ctx
+);
+
+  isz_ctx_store #(
+      .CFG(isz_pkg::CFG_C256)
+  ) u_store (
+      .*
+  );
+
+endmodule
