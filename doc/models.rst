@@ -41,12 +41,15 @@ can be outstanding at once.
      - 153 s
      - No error, liveness holds
    * - ``ctx_store``
-     - 23,860,188
-     - 187 s
-     - No error, every grant within 16 cycles
+     - 2,067,910
+     - 20 s
+     - No error, every grant within 15 cycles
 
 The two protocol checks run at the same time, so the protocol model took
-166 s, and the whole run took 6.5 minutes with compilation. Other jobs kept
+166 s, and the whole run took 6.5 minutes with compilation. The
+``ctx_store`` row comes from a later run of that check alone, built and run
+the way ``model/run.sh`` does it, after parked releases were added to the
+model. Other jobs kept
 the machine's load average near 20 during that run, so expect shorter times
 on a quiet machine. More than half of a protocol check's time goes into
 proving the liveness property after the states have been explored.
@@ -184,16 +187,18 @@ Context-store model
 
 The model has one slice with two cache lines, three connections and three
 client ports. Connections 0 and 2 share one SRAM bank and connection 1 has
-the other. Each port can have two acquires outstanding, and a run has four
+the other. Each port can have two acquires outstanding, and a run has three
 acquires in all. A context has two segments, and a release writes any subset
-of them. A client holds a lock for one or two cycles.
+of them. A client holds a lock for one or two cycles. A release first parks,
+as it does in the port's release buffer, and the slice writes one parked
+release a cycle into its line.
 
 Each cycle, every port first chooses its inputs (a new acquire, a release and
 its mask). The clock step then does the following, in this order:
 
 1. Grants are decided from the state at the start of the cycle. A port gets a
-   grant when it holds no lock, its oldest acquire heads the waiter queue of
-   its line, and the line is filled and unlocked.
+   grant when it holds no lock and has no parked release, its oldest acquire
+   heads the waiter queue of its line, and the line is filled and unlocked.
 2. Each bank retires the fills whose latency has run out and serves the
    oldest operation in its queue. Fill data arrives two cycles after the
    bank access.
@@ -203,25 +208,30 @@ its mask). The clock step then does the following, in this order:
    unlocked and has no waiters. A dirty victim queues its write-back ahead of
    the fill. When no line qualifies, admission stalls, and the same acquire
    is tried first in the next cycle.
-4. Releases update the line's segments and dirty bits and unlock it.
-5. The grants decided in step 1 take effect, and the new acquires join their
+4. One parked release, any of them, is written into its line. It sets the
+   line's segments and dirty bits and unlocks the line.
+5. This cycle's releases park. Until a release is written, only its parked
+   copy holds the new segments, and its line stays locked.
+6. The grants decided in step 1 take effect, and the new acquires join their
    ports' queues.
 
-A release in one cycle lets the next waiter be granted in the next cycle.
-There is no other bypass.
+A release parked in one cycle is written at the earliest in the next, and
+the next waiter can be granted in the cycle after that. There is no other
+bypass.
 
 The model checks these properties:
 
-* Ownership. A connection never has two holders, and a locked line always
-  has a holder.
+* Ownership. A connection never has two holders. A locked line always has a
+  holder or a parked release, and a parked release always finds its line
+  locked, so its line is neither granted nor chosen as a victim.
 * Data. Every grant returns the segments of the connection's last release.
   Each copy of a segment (line, write-back queue, SRAM) carries a flag that
   says whether it holds the latest value.
 * Order. Grants for a connection come in admission order. Grants to a port
   come in its request order, because only a port's oldest acquire can be
   granted.
-* Progress. Every acquire is granted within 16 cycles of the cycle in which
-  it was presented. Checks with a limit of 15 cycles fail, so 16 is the
+* Progress. Every acquire is granted within 15 cycles of the cycle in which
+  it was presented. Checks with a limit of 14 cycles fail, so 15 is the
   worst case at this size. The bound also rules out deadlock, since each run
   has a finite number of acquires.
 * A connection sits in at most one line.
@@ -230,7 +240,14 @@ What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The second slice, 16 lines, six ports, holds of up to 8 cycles and four
-  banks. The 16-cycle bound holds for this size only.
+  banks. The 15-cycle bound holds for this size only.
+* A fourth acquire. With four acquires and parked releases the check
+  explored more than 27 million states and ran past five minutes, so a run
+  has three. Four acquires were checked before releases parked, with a
+  bound of 16 cycles.
+* Grants to a port with a parked release. In the design a port can be
+  granted another connection while one of its releases waits, and in the
+  model it cannot.
 * The init sweep, reset, the line RAMs and the clients' own pipelines.
 * Any arbitration other than round robin for admission.
 

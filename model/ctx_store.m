@@ -7,11 +7,11 @@ const
   SEGMENTS: 2;
   BANKS: 2;
   DEPTH: 2;
-  REQUESTS: 4;
+  REQUESTS: 3;
   FILL_LATENCY: 2;
   HOLD_MAX: 2;
   QUEUE: 4;
-  WAIT_BOUND: 15;
+  WAIT_BOUND: 14;
 
 type
   port_t: 0..PORTS-1;
@@ -37,12 +37,16 @@ type
     age: 0..WAIT_BOUND;
   end;
 
+  -- A released lock stays parked until its data is written to the line.
   port_state_t: record
     requests: array [depth_t] of request_t;
     count: depth_count_t;
     holding: boolean;
     line: line_t;
     held: 0..HOLD_MAX;
+    parked: boolean;
+    parked_line: line_t;
+    parked_mask: mask_t;
   end;
 
   -- The data flags say whether a copy holds the latest released value.
@@ -191,15 +195,16 @@ begin
   port[p].held := 1;
 end;
 
-procedure apply_release(p: port_t; mask: mask_t);
+-- Park a release. Until it drains, only the parked copy holds the new
+-- segments, and the line stays locked.
+procedure park_release(p: port_t; mask: mask_t);
 var l: line_t; c: conn_t;
 begin
   l := port[p].line;
   c := line[l].tag;
   for s: seg_t do
     if has_bit(mask, s) then
-      line[l].data[s] := true;
-      line[l].dirty[s] := true;
+      line[l].data[s] := false;
       sram[c][s] := false;
       for b: bank_t do
         for q: queue_t do
@@ -212,11 +217,32 @@ begin
       end;
     end;
   end;
-  line[l].locked := false;
-  holder[c] := PORTS;
   port[p].holding := false;
   undefine port[p].line;
   undefine port[p].held;
+  port[p].parked := true;
+  port[p].parked_line := l;
+  port[p].parked_mask := mask;
+end;
+
+-- Write a parked release to its line and unlock the line
+procedure drain_release(p: port_t);
+var l: line_t; c: conn_t;
+begin
+  l := port[p].parked_line;
+  c := line[l].tag;
+  assert line[l].locked "drain into an unlocked line";
+  for s: seg_t do
+    if has_bit(port[p].parked_mask, s) then
+      line[l].data[s] := true;
+      line[l].dirty[s] := true;
+    end;
+  end;
+  line[l].locked := false;
+  holder[c] := PORTS;
+  port[p].parked := false;
+  undefine port[p].parked_line;
+  undefine port[p].parked_mask;
 end;
 
 procedure run_banks();
@@ -325,7 +351,7 @@ end;
 function grantable(p: port_t): boolean;
 var l: line_t;
 begin
-  if port[p].holding | port[p].count = 0 then return false; end;
+  if port[p].holding | port[p].parked | port[p].count = 0 then return false; end;
   if !port[p].requests[0].admitted then return false; end;
   l := port[p].requests[0].line;
   return line[l].valid & !line[l].locked & line[l].waiters[0] = p;
@@ -354,6 +380,9 @@ begin
     port[p].holding := false;
     undefine port[p].line;
     undefine port[p].held;
+    port[p].parked := false;
+    undefine port[p].parked_line;
+    undefine port[p].parked_mask;
   end;
   undefine release;
   undefine arrival;
@@ -400,10 +429,14 @@ ruleset choice: 0..CONNS; mask: 0..4 do
 end;
 
 
--- One clock cycle
+-- One clock cycle. The slice writes one parked release a cycle, and any
+-- parked one may be chosen.
 
+ruleset drained: port_count_t do
 rule "clock"
-  phase = PORTS
+  phase = PORTS &
+  (drained < PORTS -> port[drained].parked) &
+  (drained = PORTS -> forall p: port_t do !port[p].parked endforall)
 ==>
 var granted: array [port_t] of boolean; chosen: port_count_t;
 begin
@@ -413,10 +446,11 @@ begin
 
   run_banks();
   if chosen < PORTS then admit(chosen); end;
+  if drained < PORTS then drain_release(drained); end;
 
   for p: port_t do
     if !isundefined(release[p]) then
-      apply_release(p, release[p]);
+      park_release(p, release[p]);
     elsif port[p].holding then
       port[p].held := port[p].held + 1;
     end;
@@ -451,6 +485,7 @@ begin
   undefine arrival;
   phase := 0;
 end;
+end;
 
 
 -- Properties
@@ -460,7 +495,14 @@ invariant "one line per connection"
     (l != m & !isundefined(line[l].tag) & !isundefined(line[m].tag)) -> line[l].tag != line[m].tag
   endforall endforall;
 
-invariant "lock matches a holder"
+invariant "lock matches a holder or a parked release"
   forall l: line_t do
-    line[l].locked -> exists p: port_t do port[p].holding & port[p].line = l endexists
+    line[l].locked -> exists p: port_t do
+      (port[p].holding & port[p].line = l) | (port[p].parked & port[p].parked_line = l)
+    endexists
+  endforall;
+
+invariant "a parked release keeps its line locked"
+  forall p: port_t do
+    port[p].parked -> line[port[p].parked_line].locked
   endforall;
