@@ -15,6 +15,7 @@ BUILDS := \
 	dv/unit/common/lint.f:tb_common_lint \
 	dv/unit/common/lint_macros.f:tb_common_lint \
 	isz_ctx_store.f:isz_ctx_store \
+	syn/isz_ctx_store_c256.f:isz_ctx_store_c256 \
 	isz_timer_wheel.f:isz_timer_wheel \
 	isz_rue.f:isz_rue \
 	isz_transport.f:isz_transport \

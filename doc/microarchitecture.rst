@@ -79,6 +79,101 @@ Lists
    walks more than 8 entries under one lock. A walk that has more to do
    re-queues its own event.
 
+Context store
+-------------
+
+``isz_ctx_store`` keeps every context in two slices, and connection *c* lives
+in slice ``c mod 2``. Each slice (``isz_ctx_slice``) has a 16-line fully
+associative write-back cache in front of four single-port SRAM banks
+(``isz_ctx_bank``). Tags, locks, waiter queues, dirty bits and the LRU order
+(``isz_ctx_lru``) are flops. The line data (``isz_ctx_line_ram``) sits in
+register-file macros, one array per segment, in two copies. The clean copy is
+written only by fills and the dirty copy only by releases, so the two never
+compete for a write port. A segment is read from the copy that its dirty bit
+names. Every segment array goes into a macro however small it is, and a
+16-line array uses half of a ``fakeregfile_32x46``.
+
+Each client port (``isz_ctx_port``) has four lock slots. An acquire takes a
+free slot, waits in the port's wait queue until its slice admits it, and then
+waits in the port's order queue for its grant. A release is written at once
+into the port's release buffer, a 1R1W RAM of four contexts indexed by slot,
+and the slot stays taken until the slice has copied the release into the line.
+
+The parameter ``VIEWS`` of ``isz_ctx_store`` gives each port a segment mask,
+its view. A port's release buffer holds only the segments of its view, the
+bits of ``gnt_ctx`` outside the view are zero, and a release may write only
+segments of the view. By default every port sees the whole context.
+
+Admission
+   A slice admits one acquire a cycle, round robin over the ports. A hit
+   joins the waiter queue of its line. A miss takes the least recently used
+   line that is unlocked and has no waiters, queues the write-back of its
+   dirty segments and then the fill. When no line qualifies, admission
+   stalls.
+
+Grants
+   The head of a line's waiter queue is granted once the line is filled and
+   the previous owner's release has been written. A slice makes one grant a
+   cycle on its own grant bus. The bus carries, segment by segment, the clean
+   copy, the dirty copy or, for a grant straight from a fill, the bank data.
+   A port's ``gnt_ctx`` is the bus of the slice that granted it, chosen by a
+   flop set in the grant cycle, so ``gnt_ctx`` is valid only while
+   ``gnt_valid`` is high.
+
+Releases
+   A slice copies one release a cycle from the port buffers into the dirty
+   copy, round robin over the ports that have one waiting. A release whose
+   line has a waiter behind its owner goes before the others. The owner leaves
+   the waiter queue in the cycle of that write, so until then the line stays
+   locked, no waiter is granted and the line cannot be a victim. The next
+   owner's grant read comes a cycle later and sees the new data. A release
+   that waits for the write port therefore delays only the next owner of its
+   own line.
+
+At an idle store a hit is granted 2 cycles after the acquire, a clean miss
+after 3 and a miss with a dirty victim after 4.
+
+The following table gives what each macro of one slice does in a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - Macro port
+     - User
+     - When two want it in one cycle
+   * - Clean copy, write
+     - Fill
+     - Only fills write it.
+   * - Clean copy, read
+     - Grant read of clean segments
+     - Only grants read it. A line is not granted in the cycle its fill is
+       written, because the read would return the old data.
+   * - Dirty copy, write
+     - Release from a port buffer
+     - Releases of several ports wait in their buffers and are written one
+       a cycle.
+   * - Dirty copy, read
+     - Grant read of dirty segments, write-back read
+     - When the waiting grants need a segment that the write-back reads, the
+       two take turns cycle by cycle. Otherwise both go ahead.
+   * - Grant bus
+     - Grant from a fill, grant read
+     - The fill grant goes first and the read grant waits a cycle, because
+       the bank data is there only in that cycle.
+   * - Bank
+     - Write-back, fill, init sweep
+     - A fill waits while its bank takes a write-back.
+
+So a fill, a write-back read, a grant read and a release can all use one
+slice's line macros in the same cycle. The fill writes the clean copy, the
+release writes the dirty copy of another line (the line being filled has no
+owner yet), and the grant read and the write-back read share the dirty copy's
+read port only when their segments differ.
+
+After reset the store sweeps every bank row to zero, one row a cycle, and
+holds ``acq_ready`` low until the sweep ends.
+
 Pools
 -----
 

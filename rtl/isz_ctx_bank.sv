@@ -25,13 +25,8 @@ module isz_ctx_bank #(
     output isz_pkg::ctx_t              fill_data
 );
 
-  logic [BANK_W-1:0] data_bank;
+  logic [BANKS-1:0] data_select;
   logic [BANKS-1:0][isz_pkg::CTX_W-1:0] bank_rdata;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) data_bank <= '0;
-    else if (fill_valid) data_bank <= fill_bank;
-  end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic writeback_here;
@@ -40,6 +35,12 @@ module isz_ctx_bank #(
 
     assign writeback_here = writeback_valid && writeback_bank == BANK_W'(b);
     assign fill_here = fill_valid && fill_bank == BANK_W'(b);
+
+    // Mark the bank whose data comes out next cycle
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) data_select[b] <= 1'b0;
+      else data_select[b] <= fill_here;
+    end
 
     // Select the bank address
     always_comb begin
@@ -75,7 +76,13 @@ module isz_ctx_bank #(
     end
   end
 
-  assign fill_data = isz_pkg::ctx_t'(bank_rdata[data_bank]);
+  // Select the read bank with its one-hot mark, which costs fewer gates than an indexed read
+  always_comb begin
+    fill_data = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      fill_data = fill_data | isz_pkg::ctx_t'(bank_rdata[b] & {isz_pkg::CTX_W{data_select[b]}});
+    end
+  end
 
 `ifndef SYNTHESIS
   a_one_access_per_bank :

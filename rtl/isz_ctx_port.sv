@@ -3,6 +3,7 @@
 module isz_ctx_port #(
     parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
     parameter int MAX_HELD = 4,
+    parameter isz_pkg::seg_mask_t VIEW = '1,
     localparam int LINE_W = $clog2(CFG.cache_lines),
     localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1
 ) (
@@ -42,6 +43,16 @@ module isz_ctx_port #(
 
   typedef logic [SLOT_W-1:0] slot_t;
 
+  // Offset of a segment within the packed view
+  function automatic int view_lsb(int seg);
+    int lsb;
+    lsb = 0;
+    for (int t = 0; t < seg; t++) if (VIEW[t]) lsb += isz_pkg::seg_width(t);
+    return lsb;
+  endfunction
+
+  localparam int VIEW_W = view_lsb(isz_pkg::NUM_SEGS);
+
   typedef struct packed {
     slot_t             slot;
     logic [LINE_W-1:0] line;
@@ -75,7 +86,8 @@ module isz_ctx_port #(
   logic               [          MAX_HELD-1:0]             release_match;
   logic                                                    release_hit;
   slot_t                                                   release_slot;
-  logic               [    isz_pkg::CTX_W-1:0]             release_bits;
+  logic               [            VIEW_W-1:0]             release_view;
+  logic               [            VIEW_W-1:0]             stored_view;
 
   // Allocate the lowest free slot. A slot stays taken until its release is drained into the
   // slice, so acq_ready can stay low for a few cycles after a release.
@@ -163,7 +175,7 @@ module isz_ctx_port #(
 
   assign drain_conn = slot_conn[drain_slot];
   assign drain_line = slot_line[drain_slot];
-  assign drain_mask = slot_mask[drain_slot];
+  assign drain_mask = slot_mask[drain_slot] & VIEW;
 
   // Advance slot states
   always_ff @(posedge clk or negedge rst_n) begin
@@ -194,20 +206,31 @@ module isz_ctx_port #(
   // Buffer released contexts here, because any number of ports can release into one slice in a
   // cycle and the slice writes one release per cycle. The write enable is rel_valid alone, to
   // keep the slot match off the enable net of every macro. A release always matches a slot.
+  // Keep only the segments of the port's view
+  for (genvar seg = 0; seg < isz_pkg::NUM_SEGS; seg++) begin : g_view
+    localparam int LSB = isz_pkg::seg_lsb(seg);
+    localparam int WIDTH = isz_pkg::seg_width(seg);
+
+    if (VIEW[seg]) begin : g_kept
+      assign release_view[view_lsb(seg)+:WIDTH] = rel_ctx[LSB+:WIDTH];
+      assign release_data[LSB+:WIDTH] = stored_view[view_lsb(seg)+:WIDTH];
+    end else begin : g_dropped
+      assign release_data[LSB+:WIDTH] = '0;
+    end
+  end
+
   isz_ram_1r1w #(
       .DEPTH(MAX_HELD),
-      .WIDTH(isz_pkg::CTX_W)
+      .WIDTH(VIEW_W)
   ) u_release_ram (
       .clk  (clk),
       .re   (drain_take),
       .raddr(drain_slot),
-      .rdata(release_bits),
+      .rdata(stored_view),
       .we   (rel_valid),
       .waddr(release_slot),
-      .wdata(rel_ctx)
+      .wdata(release_view)
   );
-
-  assign release_data = isz_pkg::ctx_t'(release_bits);
 
 `ifndef SYNTHESIS
   a_acquire_stable :
@@ -218,6 +241,9 @@ module isz_ctx_port #(
 
   a_release_of_held_lock :
   assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> release_hit);
+
+  a_release_within_view :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> (rel_mask & ~VIEW) == '0);
 
   a_release_one_match :
   assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> $onehot0(release_match));

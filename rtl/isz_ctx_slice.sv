@@ -137,10 +137,14 @@ module isz_ctx_slice #(
   logic                                                   pick_conflict;
 
   // Release drains
+  logic               [          PORTS-1:0]               drain_waited;
+  logic               [          PORTS-1:0]               drain_request;
   logic               [          PORTS-1:0]               drain_pick;
   logic                                                   drain_go;
   logic                                                   drain_write_valid;
   port_t                                                  drain_write_port;
+  logic               [          PORTS-1:0]               drain_write_pick;
+  isz_pkg::ctx_t                                          drain_write_data;
   slot_t                                                  drain_write_slot;
   line_t                                                  drain_write_line;
   isz_pkg::seg_mask_t                                     drain_write_mask;
@@ -338,13 +342,20 @@ module isz_ctx_slice #(
     end
   end
 
-  // Drain one release per cycle
+  // Drain one release per cycle, first those whose line has a waiter behind the owner
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      drain_waited[p] = drain_valid[p] && queue_head[drain_line[p]] != queue_tail[drain_line[p]];
+    end
+    drain_request = drain_waited != '0 ? drain_waited : drain_valid;
+  end
+
   isz_rr_arb #(
       .N(PORTS)
   ) u_drain_arbiter (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (drain_valid),
+      .req    (drain_request),
       .gnt    (drain_pick),
       .advance(drain_go)
   );
@@ -355,12 +366,14 @@ module isz_ctx_slice #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_write_valid <= 1'b0;
+      drain_write_pick  <= '0;
       drain_write_port  <= '0;
       drain_write_slot  <= '0;
       drain_write_line  <= '0;
       drain_write_mask  <= '0;
     end else begin
       drain_write_valid <= drain_go;
+      drain_write_pick  <= drain_pick;
       drain_write_port  <= '0;
       drain_write_slot  <= '0;
       drain_write_line  <= '0;
@@ -373,6 +386,15 @@ module isz_ctx_slice #(
           drain_write_mask <= drain_mask[p];
         end
       end
+    end
+  end
+
+  // Select the drained port's buffer with its one-hot pick, which costs fewer gates than an
+  // indexed read on a bus this wide
+  always_comb begin
+    drain_write_data = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      drain_write_data = drain_write_data | ({isz_pkg::CTX_W{drain_write_pick[p]}} & release_data[p]);
     end
   end
 
@@ -448,7 +470,7 @@ module isz_ctx_slice #(
       .release_valid  (drain_write_valid),
       .release_line   (drain_write_line),
       .release_mask   (drain_write_mask),
-      .release_data   (release_data[drain_write_port]),
+      .release_data   (drain_write_data),
       .grant_valid    (grant_read_go),
       .grant_line     (grant_pick_line),
       .grant_dirty    (grant_pick_dirty),

@@ -2,7 +2,8 @@
 
 module isz_ctx_store #(
     parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
-    parameter int MAX_HELD = 4
+    parameter int MAX_HELD = 4,
+    parameter isz_pkg::seg_mask_t [isz_pkg::NUM_CTX_PORTS-1:0] VIEWS = '1
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
@@ -77,7 +78,8 @@ module isz_ctx_store #(
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     isz_ctx_port #(
         .CFG     (CFG),
-        .MAX_HELD(MAX_HELD)
+        .MAX_HELD(MAX_HELD),
+        .VIEW    (VIEWS[p])
     ) u_port (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -178,6 +180,26 @@ module isz_ctx_store #(
     end
   end
 
+  // Expand each view to its context bits
+  function automatic isz_pkg::ctx_t view_bits(isz_pkg::seg_mask_t view);
+    logic [isz_pkg::CTX_W-1:0] bits;
+    bits = '0;
+    for (int seg = 0; seg < isz_pkg::NUM_SEGS; seg++) begin
+      if (view[seg]) begin
+        bits |= (((isz_pkg::CTX_W)'(1) << isz_pkg::seg_width(seg)) - 1'b1) << isz_pkg::seg_lsb(seg);
+      end
+    end
+    return isz_pkg::ctx_t'(bits);
+  endfunction
+
+  function automatic isz_pkg::ctx_t [PORTS-1:0] all_view_bits();
+    isz_pkg::ctx_t [PORTS-1:0] bits;
+    for (int p = 0; p < PORTS; p++) bits[p] = view_bits(VIEWS[p]);
+    return bits;
+  endfunction
+
+  localparam isz_pkg::ctx_t [PORTS-1:0] VIEW_BITS = all_view_bits();
+
   // Grant data comes straight from each slice's grant bus, to avoid a context-wide register
   // per port. Clients must capture it in the gnt_valid cycle.
   always_comb begin
@@ -186,6 +208,7 @@ module isz_ctx_store #(
       for (int s = 0; s < SLICES; s++) begin
         gnt_ctx[p] = gnt_ctx[p] | ({isz_pkg::CTX_W{gnt_from[p][s]}} & slice_grant_data[s]);
       end
+      gnt_ctx[p] = gnt_ctx[p] & VIEW_BITS[p];
     end
   end
 

@@ -3,6 +3,7 @@
 module tb_ctx_store #(
     parameter int CONNS = 64,
     parameter int MAX_HELD = 4,
+    parameter logic [isz_pkg::NUM_CTX_PORTS*isz_pkg::NUM_SEGS-1:0] VIEWS = '1,
     localparam int PORTS = isz_pkg::NUM_CTX_PORTS,
     localparam int CTX_W = isz_pkg::CTX_W,
     localparam int CONN_W = isz_pkg::CONN_W,
@@ -68,7 +69,8 @@ module tb_ctx_store #(
 
   isz_ctx_store #(
       .CFG     (CFG),
-      .MAX_HELD(MAX_HELD)
+      .MAX_HELD(MAX_HELD),
+      .VIEWS   (VIEWS)
   ) u_store (
       .clk      (clk),
       .rst_n    (rst_n),

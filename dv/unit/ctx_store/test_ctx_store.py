@@ -34,11 +34,22 @@ class Client:
         self.offer = None
         self.waiting = deque()
         self.held = []
+        self.pinned = set()
 
     def clear(self):
         self.offer = None
         self.waiting.clear()
         self.held.clear()
+        self.pinned.clear()
+
+    def release_at(self, conn, cycle):
+        """Release a pinned connection at the given cycle."""
+        self.pinned.discard(conn)
+        for h in self.held:
+            if h[1] == conn:
+                h[0] = cycle
+                return
+        raise AssertionError(f"port {self.port} does not hold {conn}")
 
 
 class Bench:
@@ -48,6 +59,8 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.conns = int(os.environ.get("CTX_CONNS", "64"))
+        views = os.environ.get("CTX_VIEWS", "")
+        self.views = [int(v, 16) for v in views.split(",")] if views else [(1 << SEGS) - 1] * PORTS
         self.clients = [Client(p) for p in range(PORTS)]
         self.cycle = 0
         self.reset_model()
@@ -79,6 +92,7 @@ class Bench:
         self.seg_lsb = [(lsb >> (16 * s)) & 0xFFFF for s in range(SEGS)]
         self.seg_width = [(width >> (16 * s)) & 0xFFFF for s in range(SEGS)]
         self.ctx_w = self.seg_lsb[-1] + self.seg_width[-1]
+        self.view_bits = [self.merge(0, (1 << self.ctx_w) - 1, v) for v in self.views]
 
     def segment(self, value, s):
         return (value >> self.seg_lsb[s]) & ((1 << self.seg_width[s]) - 1)
@@ -149,7 +163,7 @@ class Bench:
         assert conn not in self.holder, (
             f"port {port}: grant of {conn} while port {self.holder[conn]} holds it")
         value = int(self.gnt_ctx[port].value)
-        want = self.model.get(conn, 0)
+        want = self.model.get(conn, 0) & self.view_bits[port]
         if value != want:
             segments = [s for s in range(SEGS) if self.segment(value, s) != self.segment(want, s)]
             raise AssertionError(f"port {port}: context of {conn} differs from the last release "
@@ -162,6 +176,8 @@ class Bench:
         self.holder[conn] = port
         self.log.append(("grant", self.cycle, port, conn))
         hold = self.rng.randint(*self.hold_range)
+        if conn in client.pinned:
+            hold = 1 << 30
         client.held.append([self.cycle + hold, conn])
 
     def drive_releases(self):
@@ -175,9 +191,10 @@ class Bench:
             release = self.rng.choice(due)
             client.held.remove(release)
             conn = release[1]
-            mask = (1 << SEGS) - 1 if self.full_masks else self.rng.getrandbits(SEGS)
-            data = self.rng.getrandbits(self.ctx_w)
             p = client.port
+            mask = (1 << SEGS) - 1 if self.full_masks else self.rng.getrandbits(SEGS)
+            mask &= self.views[p]
+            data = self.rng.getrandbits(self.ctx_w)
             valid |= 1 << p
             conns |= conn << (CONN_W * p)
             masks |= mask << (SEGS * p)
@@ -390,18 +407,115 @@ async def reset_mid_traffic(dut):
     bench.summary("reset_mid_traffic")
 
 
+async def wait_for(bench, condition, what, limit=LATENCY_BOUND):
+    """Step until the condition holds."""
+    for _ in range(limit):
+        if condition():
+            return
+        await bench.step()
+    raise AssertionError(f"{what} did not happen within {limit} cycles")
+
+
+@cocotb.test()
+async def release_meets_fill(dut):
+    """A parked release and a fill on one slice in one cycle, with a waiter on the released line
+    and every other line busy, so the released line is the only victim once its waiter is done."""
+    bench = await setup(dut, 18)
+    slice0 = dut.u_store.g_slice[0].u_slice
+    met_total = 0
+    parked_total = 0
+    for offset in range(7):
+        await bench.start()
+        bench.full_masks = True
+        bench.hold_range = (2, 2)
+        await bench.drain("release_meets_fill", quiet=True)
+        even = [c for c in range(bench.conns) if c % SLICES == 0]
+        lines = even[:CACHE_LINES]
+        first, second, spare = lines[0], lines[4], lines[-1]
+        missing, late = even[CACHE_LINES], even[CACHE_LINES + 1]
+        offers = {p: deque() for p in range(PORTS)}
+        bench.picker = lambda client: offers[client.port].popleft() if offers[client.port] else None
+        clients = bench.clients
+
+        # Lock every line of slice 0, four per port
+        for p in range(4):
+            for conn in lines[4 * p:4 * p + 4]:
+                offers[p].append(conn)
+                clients[p].pinned.add(conn)
+        await wait_for(bench, lambda: sum(len(c.held) for c in clients) == CACHE_LINES,
+                       "locking every line")
+
+        # Free one line, then queue waiters on two locked lines
+        clients[3].release_at(spare, bench.cycle)
+        await wait_for(bench, lambda: spare not in bench.holder, "release of the spare line")
+        await bench.run(4, "settle")
+        offers[4].extend([first, second])
+        await wait_for(bench, lambda: len(clients[4].waiting) == 2, "waiters on locked lines")
+        await bench.run(4, "settle")
+
+        # Miss into the spare line, and release both waited-on lines around its fill
+        offers[5].extend([missing, late])
+        clients[5].pinned.update([missing, late])
+        await wait_for(bench, lambda: any(c == missing for c, _ in clients[5].waiting),
+                       "acquire of the missing connection")
+        start = bench.cycle
+        clients[0].release_at(first, start + offset)
+        clients[1].release_at(second, start + offset)
+        met = 0
+        parked = 0
+        for _ in range(12):
+            await bench.step()
+            fill = int(slice0.fill_write_valid.value)
+            drain = int(slice0.drain_write_valid.value)
+            waiting = bin(int(slice0.drain_valid.value)).count("1")
+            met += fill and drain
+            parked += waiting > 1
+        await wait_for(bench, lambda: any(h[1] == late for h in clients[5].held),
+                       "grant of the late connection")
+        order = [e for e in bench.log if e[3] in (first, second, late)]
+        late_grant = next(e[1] for e in order if e[0] == "grant" and e[3] == late)
+        freed = [e[1] for e in order if e[0] == "release" and e[2] == 4]
+        assert freed and min(freed) < late_grant, (
+            f"offset {offset}: {late} granted at {late_grant} before a waited-on line was free")
+        cocotb.log.info("release_meets_fill: offset %d, release and fill in one cycle %d times, "
+                        "%d cycles with a parked release, late miss granted at +%d",
+                        offset, met, parked, late_grant - start)
+        met_total += met
+        parked_total += parked
+
+        # Release everything, then read every touched context back through misses
+        for client in clients:
+            for conn in list(client.pinned):
+                client.release_at(conn, bench.cycle)
+        await bench.drain("release_meets_fill", quiet=True)
+        bench.hold_range = (0, 0)
+        bench.picker = lambda client: offers[client.port].popleft() if offers[client.port] else None
+        offers[2].extend(even[CACHE_LINES + 2:] + lines + [missing, late])
+        await wait_for(bench, lambda: not offers[2] and clients[2].offer is None,
+                       "read-back acquires", limit=4 * LATENCY_BOUND)
+        await bench.drain("release_meets_fill", quiet=True)
+    cocotb.log.info("release_meets_fill: %d cycles with a release and a fill together, "
+                    "%d with a parked release", met_total, parked_total)
+    assert met_total > 0, "no release met a fill in one cycle"
+    assert parked_total > 0, "no release waited for the write port"
+
+
 # Build and run at a small connection count, and at the default one on the macro models
 
 
+# Narrow views of the third case, one segment mask a port
+VIEWS = [0x1F, 0x7F, 0x23, 0x40, 0x31, 0x7F]
+
 CASES = {
-    "conns64": (64, False),
-    "conns2048_macros": (2048, True),
+    "conns64": (64, False, None),
+    "conns2048_macros": (2048, True, None),
+    "conns64_views": (64, False, VIEWS),
 }
 
 
 @pytest.mark.parametrize("case", CASES)
 def test_ctx_store(case):
-    conns, macros = CASES[case]
+    conns, macros, views = CASES[case]
     sources = runner.read_filelist("isz_ctx_store.f")
     defines = {}
     if macros:
@@ -409,16 +523,21 @@ def test_ctx_store(case):
         defines["ISZ_ASAP7_MACROS"] = 1
     sources.append(str(HERE / "tb_ctx_store.sv"))
     build_name = f"ctx_store/{case}"
+    parameters = {"CONNS": conns}
+    if views:
+        packed = sum(v << (SEGS * p) for p, v in enumerate(views))
+        parameters["VIEWS"] = f"{PORTS * SEGS}'h{packed:x}"
     runner.run(
         "tb_ctx_store",
         "test_ctx_store",
         sources,
         build_name,
-        parameters={"CONNS": conns},
+        parameters=parameters,
         test_dir=runner.BUILD / build_name,
         defines=defines,
         extra_env={
             "PYTHONPATH": os.pathsep.join([str(runner.ROOT / "dv"), str(HERE)]),
             "CTX_CONNS": str(conns),
+            "CTX_VIEWS": ",".join(f"{v:x}" for v in views) if views else "",
         },
     )
