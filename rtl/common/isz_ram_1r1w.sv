@@ -3,7 +3,6 @@
 module isz_ram_1r1w #(
     parameter  int DEPTH  = 64,
     parameter  int WIDTH  = 32,
-    parameter  bit ALWAYS_MACRO = 1'b0,
     localparam int ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -16,13 +15,10 @@ module isz_ram_1r1w #(
 );
 
 `ifdef ISZ_ASAP7_MACROS
-  localparam bit HAVE_MACROS = 1'b1;
+  localparam bit USE_MACROS = DEPTH * WIDTH > 4096;
 `else
-  localparam bit HAVE_MACROS = 1'b0;
+  localparam bit USE_MACROS = 1'b0;
 `endif
-
-  // Small arrays go in a macro too when asked, leaving its extra rows unused
-  localparam bit USE_MACROS = HAVE_MACROS && (ALWAYS_MACRO || DEPTH * WIDTH > 4096);
 
   // Macro shapes, with the placed area in um^2 including a 2 um halo
   localparam int SHAPES = 3;
