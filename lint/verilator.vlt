@@ -16,3 +16,4 @@ lint_off -rule SYNCASYNCNET -file "*isz_rst_sync.sv"
 
 // The macro threshold of the RAM wrapper is read only when the ASAP7 macros are selected
 lint_off -rule UNUSEDPARAM -file "*isz_ram_1r1w.sv" -match "*MACRO_MIN_BITS*"
+lint_off -rule UNUSEDPARAM -file "*isz_ram_sp.sv" -match "*MACRO_MIN_BITS*"

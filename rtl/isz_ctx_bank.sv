@@ -59,12 +59,12 @@ module isz_ctx_bank #(
 
       assign en    = init_valid || (writeback_here && writeback_mask[s]) || fill_here;
       assign we    = init_valid || writeback_here;
-      assign wdata = init_valid ? '0 : writeback_data[LSB+:WIDTH];
+      assign wdata = writeback_data[LSB+:WIDTH];
 
       isz_ram_sp #(
-          .DEPTH       (ROWS),
-          .WIDTH       (WIDTH),
-          .ALWAYS_MACRO(1'b1)
+          .DEPTH         (ROWS),
+          .WIDTH         (WIDTH),
+          .MACRO_MIN_BITS(0)
       ) u_ram (
           .clk  (clk),
           .en   (en),

@@ -68,9 +68,9 @@ module isz_ctx_line_ram #(
     assign dirty_we    = release_valid && release_mask[s];
 
     isz_ram_1r1w #(
-        .DEPTH       (LINES),
-        .WIDTH       (WIDTH),
-        .ALWAYS_MACRO(1'b1)
+        .DEPTH         (LINES),
+        .WIDTH         (WIDTH),
+        .MACRO_MIN_BITS(0)
     ) u_clean (
         .clk  (clk),
         .re   (clean_re),
@@ -82,9 +82,9 @@ module isz_ctx_line_ram #(
     );
 
     isz_ram_1r1w #(
-        .DEPTH       (LINES),
-        .WIDTH       (WIDTH),
-        .ALWAYS_MACRO(1'b1)
+        .DEPTH         (LINES),
+        .WIDTH         (WIDTH),
+        .MACRO_MIN_BITS(0)
     ) u_dirty (
         .clk  (clk),
         .re   (dirty_re),

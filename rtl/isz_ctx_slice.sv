@@ -15,6 +15,8 @@ module isz_ctx_slice #(
     input logic clk,
     input logic rst_n,
 
+    input logic             init_clear,
+    input logic             init_read,
     input logic             init_valid,
     input logic [ROW_W-1:0] init_row,
 
@@ -145,6 +147,14 @@ module isz_ctx_slice #(
   port_t                                                  drain_write_port;
   logic               [          PORTS-1:0]               drain_write_pick;
   isz_pkg::ctx_t                                          drain_write_data;
+
+  // Line RAM dirty-copy access, shared with the init sweep
+  logic                                                   line_write_valid;
+  line_t                                                  line_write_line;
+  isz_pkg::seg_mask_t                                     line_write_mask;
+  logic                                                   line_read_valid;
+  line_t                                                  line_read_line;
+  isz_pkg::seg_mask_t                                     line_read_mask;
   slot_t                                                  drain_write_slot;
   line_t                                                  drain_write_line;
   isz_pkg::seg_mask_t                                     drain_write_mask;
@@ -459,6 +469,16 @@ module isz_ctx_slice #(
     end
   end
 
+  // Write zeros to line 0 of the dirty copy, then read it for the whole sweep, so the banks are
+  // cleared from the line RAM's output and their write data needs no gate. The drain data is
+  // zero then, because no port has drained since reset.
+  assign line_write_valid = drain_write_valid || init_clear;
+  assign line_write_line  = init_clear ? '0 : drain_write_line;
+  assign line_write_mask  = init_clear ? '1 : drain_write_mask;
+  assign line_read_valid  = writeback_go || init_read;
+  assign line_read_line   = init_read ? '0 : evict_head.line;
+  assign line_read_mask   = init_read ? '1 : evict_head.mask;
+
   isz_ctx_line_ram #(
       .LINES(LINES)
   ) u_line_ram (
@@ -467,18 +487,18 @@ module isz_ctx_slice #(
       .fill_valid     (fill_write_valid),
       .fill_line      (fill_write_line),
       .fill_data      (fill_data),
-      .release_valid  (drain_write_valid),
-      .release_line   (drain_write_line),
-      .release_mask   (drain_write_mask),
+      .release_valid  (line_write_valid),
+      .release_line   (line_write_line),
+      .release_mask   (line_write_mask),
       .release_data   (drain_write_data),
       .grant_valid    (grant_read_go),
       .grant_line     (grant_pick_line),
       .grant_dirty    (grant_pick_dirty),
       .grant_fill     (fill_grant),
       .grant_data     (grant_data),
-      .writeback_valid(writeback_go),
-      .writeback_line (evict_head.line),
-      .writeback_mask (evict_head.mask),
+      .writeback_valid(line_read_valid),
+      .writeback_line (line_read_line),
+      .writeback_mask (line_read_mask),
       .writeback_data (writeback_data)
   );
 
@@ -529,6 +549,10 @@ module isz_ctx_slice #(
     assert property (@(posedge clk) disable iff (!rst_n)
         line_state[i] != LINE_READY |-> line_valid[i] && queue_busy[i]);
   end
+
+  a_init_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_clear || init_read |-> !drain_write_valid && !writeback_go && drain_write_pick == '0);
 
   a_hit_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit_vector));

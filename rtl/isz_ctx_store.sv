@@ -31,6 +31,8 @@ module isz_ctx_store #(
   typedef logic [SLICE_W-1:0] slice_t;
 
   logic               [ ROW_W-1:0]             init_row;
+  logic               [       1:0]             init_prime;
+  logic                                        init_sweep;
 
   // Port side
   logic               [ PORTS-1:0]             admit_valid;
@@ -64,16 +66,21 @@ module isz_ctx_store #(
   // Grant output selects
   logic               [ PORTS-1:0][SLICES-1:0] gnt_from;
 
-  // Sweep every bank row to zero after reset
+  // Zero a line of each slice, then sweep every bank row with it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_row  <= '0;
-      init_done <= 1'b0;
+      init_prime <= 2'd2;
+      init_row   <= '0;
+      init_done  <= 1'b0;
+    end else if (init_prime != 2'd0) begin
+      init_prime <= init_prime - 1'b1;
     end else if (!init_done) begin
       init_row <= init_row + 1'b1;
       if (init_row == ROW_W'(ROWS - 1)) init_done <= 1'b1;
     end
   end
+
+  assign init_sweep = !init_done && init_prime == 2'd0;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     isz_ctx_port #(
@@ -129,7 +136,9 @@ module isz_ctx_store #(
     ) u_slice (
         .clk            (clk),
         .rst_n          (rst_n),
-        .init_valid     (!init_done),
+        .init_clear     (init_prime == 2'd2),
+        .init_read      (!init_done && init_prime != 2'd2),
+        .init_valid     (init_sweep),
         .init_row       (init_row),
         .admit_valid    (admit_here[s]),
         .admit_conn     (admit_conn),

@@ -3,7 +3,7 @@
 module isz_ram_sp #(
     parameter  int DEPTH  = 64,
     parameter  int WIDTH  = 32,
-    parameter  bit ALWAYS_MACRO = 1'b0,
+    parameter  int MACRO_MIN_BITS = 4096,
     localparam int ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -15,13 +15,10 @@ module isz_ram_sp #(
 );
 
 `ifdef ISZ_ASAP7_MACROS
-  localparam bit HAVE_MACROS = 1'b1;
+  localparam bit USE_MACROS = DEPTH * WIDTH > MACRO_MIN_BITS;
 `else
-  localparam bit HAVE_MACROS = 1'b0;
+  localparam bit USE_MACROS = 1'b0;
 `endif
-
-  // Small arrays go in a macro too when asked, leaving its extra rows unused
-  localparam bit USE_MACROS = HAVE_MACROS && (ALWAYS_MACRO || DEPTH * WIDTH > 4096);
 
   // Macro shapes, with the placed area in um^2 including a 2 um halo
   localparam int SHAPES = 5;
