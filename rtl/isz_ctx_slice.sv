@@ -7,6 +7,7 @@ module isz_ctx_slice #(
     localparam int PORT_W = $clog2(PORTS),
     localparam int LINES = CFG.cache_lines,
     localparam int LINE_W = $clog2(LINES),
+    localparam int EVICTS = 4,
     localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1,
     localparam int BANK_W = CFG.ctx_banks > 1 ? $clog2(CFG.ctx_banks) : 1,
     localparam int ROWS = CFG.conns / (CFG.ctx_slices * CFG.ctx_banks),
@@ -36,8 +37,9 @@ module isz_ctx_slice #(
     input  logic               [PORTS-1:0][SLOT_W-1:0] drain_slot,
     input  logic               [PORTS-1:0][LINE_W-1:0] drain_line,
     input  isz_pkg::seg_mask_t [PORTS-1:0]             drain_mask,
-    output logic               [PORTS-1:0]             drain_take,
-    input  isz_pkg::ctx_t      [PORTS-1:0]             release_data
+    output logic               [PORTS-1:0]             drain_offer,
+    input  logic                                       drain_hold,
+    input  isz_pkg::ctx_t                              drain_data
 );
 
   typedef logic [LINE_W-1:0] line_t;
@@ -82,6 +84,8 @@ module isz_ctx_slice #(
   waiter_t            [          PORTS-1:0][MAX_HELD-1:0] waiter_next;
   logic               [          LINES-1:0]               queue_append;
   logic               [          LINES-1:0]               queue_pop;
+  waiter_t                                                pop_next;
+  logic               [          LINES-1:0]               line_waited;
 
   // Admission
   logic               [          PORTS-1:0]               admit_pick;
@@ -97,7 +101,7 @@ module isz_ctx_slice #(
   logic                                                   evict_push;
   evict_t                                                 evict_entry;
   logic                                                   evict_ready;
-  logic               [$clog2(LINES+1)-1:0]               evict_level;
+  logic               [$clog2(EVICTS+1)-1:0]              evict_level;
 
   // Write-back and fill
   logic                                                   evict_valid;
@@ -136,6 +140,7 @@ module isz_ctx_slice #(
   isz_pkg::seg_mask_t                                     grant_pick_dirty;
   isz_pkg::seg_mask_t [          PORTS-1:0]               port_dirty;
   logic               [          PORTS-1:0]               port_conflict;
+  logic               [          LINES-1:0]               line_conflict;
   logic                                                   pick_conflict;
 
   // Release drains
@@ -145,8 +150,6 @@ module isz_ctx_slice #(
   logic                                                   drain_go;
   logic                                                   drain_write_valid;
   port_t                                                  drain_write_port;
-  logic               [          PORTS-1:0]               drain_write_pick;
-  isz_pkg::ctx_t                                          drain_write_data;
 
   // Line RAM dirty-copy access, shared with the init sweep
   logic                                                   line_write_valid;
@@ -229,9 +232,10 @@ module isz_ctx_slice #(
           mask: line_valid[victim_line] ? line_dirty[victim_line] : '0
       };
 
+  // A few queued misses are enough to keep the banks busy, and admission stalls beyond them
   isz_fifo #(
       .T    (evict_t),
-      .DEPTH(LINES)
+      .DEPTH(EVICTS)
   ) u_evict_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -246,13 +250,16 @@ module isz_ctx_slice #(
 
   // Offer grant reads for owners of ready lines
   always_comb begin
+    for (int i = 0; i < LINES; i++) begin
+      line_conflict[i] = (line_dirty[i] & evict_head.mask) != '0;
+    end
     for (int p = 0; p < PORTS; p++) begin
       line_t line;
       line = grant_line[p];
       grant_request[p] = grant_valid[p] && line_state[line] == LINE_READY && queue_busy[line]
           && queue_head[line] == {port_t'(p), grant_slot[p]};
       port_dirty[p] = line_dirty[line];
-      port_conflict[p] = writeback_needed && (line_dirty[line] & evict_head.mask) != '0;
+      port_conflict[p] = writeback_needed && line_conflict[line];
     end
   end
 
@@ -354,9 +361,8 @@ module isz_ctx_slice #(
 
   // Drain one release per cycle, first those whose line has a waiter behind the owner
   always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      drain_waited[p] = drain_valid[p] && queue_head[drain_line[p]] != queue_tail[drain_line[p]];
-    end
+    for (int i = 0; i < LINES; i++) line_waited[i] = queue_busy[i] && queue_head[i] != queue_tail[i];
+    for (int p = 0; p < PORTS; p++) drain_waited[p] = drain_valid[p] && line_waited[drain_line[p]];
     drain_request = drain_waited != '0 ? drain_waited : drain_valid;
   end
 
@@ -370,20 +376,19 @@ module isz_ctx_slice #(
       .advance(drain_go)
   );
 
-  assign drain_go   = drain_pick != '0;
-  assign drain_take = drain_pick;
+  // Offer the drain to the store, which holds it when another slice uses the same drain bus
+  assign drain_go    = drain_pick != '0 && !drain_hold;
+  assign drain_offer = drain_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_write_valid <= 1'b0;
-      drain_write_pick  <= '0;
       drain_write_port  <= '0;
       drain_write_slot  <= '0;
       drain_write_line  <= '0;
       drain_write_mask  <= '0;
     end else begin
       drain_write_valid <= drain_go;
-      drain_write_pick  <= drain_pick;
       drain_write_port  <= '0;
       drain_write_slot  <= '0;
       drain_write_line  <= '0;
@@ -396,15 +401,6 @@ module isz_ctx_slice #(
           drain_write_mask <= drain_mask[p];
         end
       end
-    end
-  end
-
-  // Select the drained port's buffer with its one-hot pick, which costs fewer gates than an
-  // indexed read on a bus this wide
-  always_comb begin
-    drain_write_data = '0;
-    for (int p = 0; p < PORTS; p++) begin
-      drain_write_data = drain_write_data | ({isz_pkg::CTX_W{drain_write_pick[p]}} & release_data[p]);
     end
   end
 
@@ -442,6 +438,9 @@ module isz_ctx_slice #(
     end
   end
 
+  // Only the drained line pops, so look up its next waiter once
+  assign pop_next = waiter_next[queue_head[drain_write_line].port][queue_head[drain_write_line].slot];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_busy  <= '0;
@@ -455,7 +454,7 @@ module isz_ctx_slice #(
           queue_head[i] <= pick_waiter;
           queue_tail[i] <= pick_waiter;
         end else begin
-          if (queue_pop[i]) queue_head[i] <= waiter_next[queue_head[i].port][queue_head[i].slot];
+          if (queue_pop[i]) queue_head[i] <= pop_next;
           if (queue_append[i] && !queue_busy[i]) begin
             queue_busy[i] <= 1'b1;
             queue_head[i] <= pick_waiter;
@@ -490,7 +489,7 @@ module isz_ctx_slice #(
       .release_valid  (line_write_valid),
       .release_line   (line_write_line),
       .release_mask   (line_write_mask),
-      .release_data   (drain_write_data),
+      .release_data   (drain_data),
       .grant_valid    (grant_read_go),
       .grant_line     (grant_pick_line),
       .grant_dirty    (grant_pick_dirty),
@@ -552,7 +551,7 @@ module isz_ctx_slice #(
 
   a_init_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_clear || init_read |-> !drain_write_valid && !writeback_go && drain_write_pick == '0);
+      init_clear || init_read |-> !drain_write_valid && !writeback_go);
 
   a_hit_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit_vector));
