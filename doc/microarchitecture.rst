@@ -115,20 +115,15 @@ Grants
    The head of a line's waiter queue is granted once the line is filled and
    the previous owner's release has been written. A slice makes one grant a
    cycle. Its line RAM output carries, segment by segment, the clean copy,
-   the dirty copy or, for a grant straight from a fill, the bank data. Two
-   grant buses take the data to the ports, one for the even ports (receive,
-   timer, ULP) and one for the odd ports (transmit, rate, configuration), and
-   ``gnt_ctx`` of a port is its bus. So ``gnt_ctx`` is valid only while
-   ``gnt_valid`` is high. When both slices offer a grant to ports of one bus
-   in the same cycle, one of them is held for a cycle, and the slices take
-   turns at going first.
+   the dirty copy or, for a grant straight from a fill, the bank data. A
+   port's ``gnt_ctx`` is the output of the slice that granted it, chosen by
+   a flop set in the grant cycle, so ``gnt_ctx`` is valid only while
+   ``gnt_valid`` is high.
 
 Releases
    A slice copies one release a cycle from the port buffers into the dirty
    copy, round robin over the ports that have one waiting. A release whose
-   line has a waiter behind its owner goes before the others. The releases
-   travel on two drain buses, split between the ports like the grant buses,
-   and a clash on a bus is resolved as for grants. The owner leaves
+   line has a waiter behind its owner goes before the others. The owner leaves
    the waiter queue in the cycle of that write, so until then the line stays
    locked, no waiter is granted and the line cannot be a victim. The next
    owner's grant read comes a cycle later and sees the new data. A release
@@ -165,9 +160,7 @@ The following table gives what each macro of one slice does in a cycle.
    * - Slice grant output
      - Grant from a fill, grant read
      - The fill grant goes first and the read grant waits a cycle, because
-       the bank data is there only in that cycle. A fill grant that is held
-       for its bus is still written, and its owner is granted by a read
-       later.
+       the bank data is there only in that cycle.
    * - Bank
      - Write-back, fill, init sweep
      - A fill waits while its bank takes a write-back.

@@ -37,9 +37,8 @@ module isz_ctx_slice #(
     input  logic               [PORTS-1:0][SLOT_W-1:0] drain_slot,
     input  logic               [PORTS-1:0][LINE_W-1:0] drain_line,
     input  isz_pkg::seg_mask_t [PORTS-1:0]             drain_mask,
-    output logic               [PORTS-1:0]             drain_offer,
-    input  logic                                       drain_hold,
-    input  isz_pkg::ctx_t                              drain_data
+    output logic               [PORTS-1:0]             drain_take,
+    input  isz_pkg::ctx_t      [PORTS-1:0]             release_data
 );
 
   typedef logic [LINE_W-1:0] line_t;
@@ -150,6 +149,8 @@ module isz_ctx_slice #(
   logic                                                   drain_go;
   logic                                                   drain_write_valid;
   port_t                                                  drain_write_port;
+  logic               [          PORTS-1:0]               drain_write_pick;
+  isz_pkg::ctx_t                                          drain_write_data;
 
   // Line RAM dirty-copy access, shared with the init sweep
   logic                                                   line_write_valid;
@@ -376,19 +377,20 @@ module isz_ctx_slice #(
       .advance(drain_go)
   );
 
-  // Offer the drain to the store, which holds it when another slice uses the same drain bus
-  assign drain_go    = drain_pick != '0 && !drain_hold;
-  assign drain_offer = drain_pick;
+  assign drain_go   = drain_pick != '0;
+  assign drain_take = drain_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_write_valid <= 1'b0;
+      drain_write_pick  <= '0;
       drain_write_port  <= '0;
       drain_write_slot  <= '0;
       drain_write_line  <= '0;
       drain_write_mask  <= '0;
     end else begin
       drain_write_valid <= drain_go;
+      drain_write_pick  <= drain_pick;
       drain_write_port  <= '0;
       drain_write_slot  <= '0;
       drain_write_line  <= '0;
@@ -401,6 +403,15 @@ module isz_ctx_slice #(
           drain_write_mask <= drain_mask[p];
         end
       end
+    end
+  end
+
+  // Select the drained port's buffer with its one-hot pick, which costs fewer gates than an
+  // indexed read on a bus this wide
+  always_comb begin
+    drain_write_data = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      drain_write_data = drain_write_data | ({isz_pkg::CTX_W{drain_write_pick[p]}} & release_data[p]);
     end
   end
 
@@ -489,7 +500,7 @@ module isz_ctx_slice #(
       .release_valid  (line_write_valid),
       .release_line   (line_write_line),
       .release_mask   (line_write_mask),
-      .release_data   (drain_data),
+      .release_data   (drain_write_data),
       .grant_valid    (grant_read_go),
       .grant_line     (grant_pick_line),
       .grant_dirty    (grant_pick_dirty),
@@ -551,7 +562,7 @@ module isz_ctx_slice #(
 
   a_init_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_clear || init_read |-> !drain_write_valid && !writeback_go);
+      init_clear || init_read |-> !drain_write_valid && !writeback_go && drain_write_pick == '0);
 
   a_hit_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit_vector));

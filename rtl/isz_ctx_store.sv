@@ -27,7 +27,6 @@ module isz_ctx_store #(
   localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1;
   localparam int ROWS = CFG.conns / (CFG.ctx_slices * CFG.ctx_banks);
   localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
-  localparam int BUSES = 2;
 
   typedef logic [SLICE_W-1:0] slice_t;
 
@@ -61,18 +60,8 @@ module isz_ctx_store #(
   logic               [SLICES-1:0][ PORTS-1:0] slice_admit_take;
   logic               [SLICES-1:0][LINE_W-1:0] slice_admit_line;
   logic               [SLICES-1:0][ PORTS-1:0] slice_grant_take;
-  logic               [SLICES-1:0][ PORTS-1:0] slice_drain_offer;
   logic               [SLICES-1:0][ PORTS-1:0] slice_drain_take;
-  logic               [SLICES-1:0]             slice_drain_hold;
   isz_pkg::ctx_t      [SLICES-1:0]             slice_grant_data;
-  isz_pkg::ctx_t      [SLICES-1:0]             slice_drain_data;
-
-  // Drain buses, each serving every BUSES-th port
-  logic               [SLICES-1:0][ BUSES-1:0] drain_bus_use;
-  slice_t                                      drain_first;
-  logic               [SLICES-1:0][ BUSES-1:0] drain_bus_from;
-  logic               [ PORTS-1:0]             drained;
-  isz_pkg::ctx_t      [ BUSES-1:0]             drain_bus;
 
   // Grant output selects
   logic               [ PORTS-1:0][SLICES-1:0] gnt_from;
@@ -165,41 +154,9 @@ module isz_ctx_store #(
         .drain_slot     (drain_slot),
         .drain_line     (drain_line),
         .drain_mask     (drain_mask),
-        .drain_offer    (slice_drain_offer[s]),
-        .drain_hold     (slice_drain_hold[s]),
-        .drain_data     (slice_drain_data[s])
+        .drain_take     (slice_drain_take[s]),
+        .release_data   (release_data)
     );
-  end
-
-  // Find the drain buses each slice's offer would use
-  always_comb begin
-    drain_bus_use = '0;
-    for (int s = 0; s < SLICES; s++) begin
-      for (int p = 0; p < PORTS; p++) begin
-        drain_bus_use[s][p%BUSES] = drain_bus_use[s][p%BUSES] | slice_drain_offer[s][p];
-      end
-    end
-  end
-
-  // Hold a drain for a bus that a slice ahead in the rotating order uses. A held drain stays
-  // with its slice and is offered again next cycle.
-  always_comb begin
-    for (int s = 0; s < SLICES; s++) begin
-      slice_drain_hold[s] = 1'b0;
-      for (int t = 0; t < SLICES; t++) begin
-        if (slice_t'(t - drain_first) < slice_t'(s - drain_first)
-            && (drain_bus_use[t] & drain_bus_use[s]) != '0) begin
-          slice_drain_hold[s] = 1'b1;
-        end
-      end
-      slice_drain_take[s] = slice_drain_hold[s] ? '0 : slice_drain_offer[s];
-    end
-  end
-
-  // Rotate the order after each clash
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) drain_first <= '0;
-    else if (slice_drain_hold != '0) drain_first <= drain_first + 1'b1;
   end
 
   // Route slice answers to ports
@@ -217,38 +174,17 @@ module isz_ctx_store #(
     end
   end
 
-  // Register grants, drains and the slice that each bus carries
+  // Register grants and their slice
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gnt_valid      <= '0;
-      gnt_conn       <= '0;
-      gnt_from       <= '0;
-      drain_bus_from <= '0;
-      drained        <= '0;
+      gnt_valid <= '0;
+      gnt_conn  <= '0;
+      gnt_from  <= '0;
     end else begin
       gnt_valid <= grant_take;
-      drained   <= drain_take;
       for (int p = 0; p < PORTS; p++) begin
         if (grant_take[p]) gnt_conn[p] <= grant_conn[p];
         for (int s = 0; s < SLICES; s++) gnt_from[p][s] <= slice_grant_take[s][p];
-      end
-      for (int s = 0; s < SLICES; s++) begin
-        for (int b = 0; b < BUSES; b++) drain_bus_from[s][b] <= drain_bus_use[s][b] && !slice_drain_hold[s];
-      end
-    end
-  end
-
-  // Carry each drained release to its slice. The buffers of one bus's ports are read one at a
-  // time, so the bus is an OR of their gated outputs.
-  always_comb begin
-    drain_bus = '0;
-    for (int p = 0; p < PORTS; p++) begin
-      drain_bus[p%BUSES] = drain_bus[p%BUSES] | ({isz_pkg::CTX_W{drained[p]}} & release_data[p]);
-    end
-    for (int s = 0; s < SLICES; s++) begin
-      slice_drain_data[s] = '0;
-      for (int b = 0; b < BUSES; b++) begin
-        slice_drain_data[s] = slice_drain_data[s] | ({isz_pkg::CTX_W{drain_bus_from[s][b]}} & drain_bus[b]);
       end
     end
   end
@@ -377,19 +313,6 @@ module isz_ctx_store #(
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_sources[p]));
   end
 
-  for (genvar b = 0; b < BUSES; b++) begin : g_bus_check
-    logic [PORTS-1:0] bus_drained;
-
-    for (genvar p = 0; p < PORTS; p++) begin : g_port
-      assign bus_drained[p] = drained[p] && p % BUSES == b;
-    end
-
-    a_one_drain_per_bus :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bus_drained));
-  end
-
-  a_no_drain_during_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> drained == '0);
 `endif
 
 endmodule
