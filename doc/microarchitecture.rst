@@ -98,6 +98,10 @@ free slot, waits in the port's wait queue until its slice admits it, and then
 waits in the port's order queue for its grant. A release is written at once
 into the port's release buffer, a 1R1W RAM of four contexts indexed by slot,
 and the slot stays taken until the slice has copied the release into the line.
+The buffer is needed because a release has no ready. All six ports can
+release into one slice in the same cycle, and a port can release again in
+each of the next cycles, so a shared skid would have to take six contexts a
+cycle.
 
 The parameter ``VIEWS`` of ``isz_ctx_store`` gives each port a segment mask,
 its view. A port's release buffer holds only the segments of its view, the
