@@ -126,8 +126,10 @@ Grants
 
 Releases
    A slice copies one release a cycle from the port buffers into the dirty
-   copy, round robin over the ports that have one waiting. A release whose
-   line has a waiter behind its owner goes before the others. The owner leaves
+   copy, round robin over the ports that have one waiting, so each port is
+   served at least every sixth cycle. A release whose line has a waiter gets no
+   priority over other releases, because under a hot connection that starved
+   the releases of other lines. The owner leaves
    the waiter queue in the cycle of that write, so until then the line stays
    locked, no waiter is granted and the line cannot be a victim. The next
    owner's grant read comes a cycle later and sees the new data. A release

@@ -84,7 +84,6 @@ module isz_ctx_slice #(
   logic               [          LINES-1:0]               queue_append;
   logic               [          LINES-1:0]               queue_pop;
   waiter_t                                                pop_next;
-  logic               [          LINES-1:0]               line_waited;
 
   // Admission
   logic               [          PORTS-1:0]               admit_pick;
@@ -143,8 +142,6 @@ module isz_ctx_slice #(
   logic                                                   pick_conflict;
 
   // Release drains
-  logic               [          PORTS-1:0]               drain_waited;
-  logic               [          PORTS-1:0]               drain_request;
   logic               [          PORTS-1:0]               drain_pick;
   logic                                                   drain_go;
   logic                                                   drain_write_valid;
@@ -360,19 +357,14 @@ module isz_ctx_slice #(
     end
   end
 
-  // Drain one release per cycle, first those whose line has a waiter behind the owner
-  always_comb begin
-    for (int i = 0; i < LINES; i++) line_waited[i] = queue_busy[i] && queue_head[i] != queue_tail[i];
-    for (int p = 0; p < PORTS; p++) drain_waited[p] = drain_valid[p] && line_waited[drain_line[p]];
-    drain_request = drain_waited != '0 ? drain_waited : drain_valid;
-  end
-
+  // Drain one release per cycle, round robin. Releases of lines with waiters get no priority,
+  // because that starved the other releases under a hot connection's traffic.
   isz_rr_arb #(
       .N(PORTS)
   ) u_drain_arbiter (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (drain_request),
+      .req    (drain_valid),
       .gnt    (drain_pick),
       .advance(drain_go)
   );
