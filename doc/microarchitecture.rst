@@ -91,7 +91,10 @@ register-file macros, one array per segment, in two copies. The clean copy is
 written only by fills and the dirty copy only by releases, so the two never
 compete for a write port. A segment is read from the copy that its dirty bit
 names. Every segment array goes into a macro however small it is, and a
-16-line array uses half of a ``fakeregfile_32x46``.
+16-line array uses half of a ``fakeregfile_32x46``. The second copy doubles
+the line macros to 86 a slice but adds no cells, while a single copy would
+need a select of fill and release data in front of each write port and would
+make fills and releases wait for each other.
 
 Each client port (``isz_ctx_port``) has four lock slots. An acquire takes a
 free slot, waits in the port's wait queue until its slice admits it, and then
@@ -127,14 +130,14 @@ Grants
 Releases
    A slice copies one release a cycle from the port buffers into the dirty
    copy, round robin over the ports that have one waiting, so each port is
-   served at least every sixth cycle. A release whose line has a waiter gets no
-   priority over other releases, because under a hot connection that starved
-   the releases of other lines. The owner leaves
-   the waiter queue in the cycle of that write, so until then the line stays
-   locked, no waiter is granted and the line cannot be a victim. The next
-   owner's grant read comes a cycle later and sees the new data. A release
-   that waits for the write port therefore delays only the next owner of its
-   own line.
+   served at least every sixth cycle. The owner leaves the waiter queue in
+   the cycle of that write, so until then the line stays locked, no waiter
+   is granted and the line cannot be a victim. The next owner's grant read
+   comes a cycle later and sees the new data. A release that waits for the
+   write port therefore delays only the next owner of its own line. Releases
+   of lines with waiters get no priority over other releases, because under
+   a hot connection that starved the releases of other lines. They need none
+   over fills either, since fills write the other copy.
 
 At an idle store a hit is granted 2 cycles after the acquire, a clean miss
 after 3 and a miss with a dirty victim after 4.
@@ -177,8 +180,10 @@ release writes the dirty copy of another line (the line being filled has no
 owner yet), and the grant read and the write-back read share the dirty copy's
 read port only when their segments differ.
 
-After reset the store sweeps every bank row to zero, one row a cycle, and
-holds ``acq_ready`` low until the sweep ends.
+After reset each slice writes zeros to line 0 of its dirty copy and then
+writes the output of that line to every bank row, one row a cycle, so the
+bank write data needs no gate. The store holds ``acq_ready`` low until the
+sweep ends, two cycles more than the rows of a bank.
 
 Pools
 -----
