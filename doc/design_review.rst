@@ -28,7 +28,8 @@ Review of the architecture
        changes on every allocation. An answer whose tag differs is dropped
        and counted.
      - dv/unit/txn ``teardown_walk`` (unit level, late answers dropped by
-       tag). Planned at the top level: test_teardown_stale_answer
+       tag). Top level: test_review ``test_teardown_stale_answer`` (known
+       issue)
    * - 2
      - A resync overtakes the ULP's answer to the delayed original. The ULP
        then answers RNR, so the entry is NACKED with no initiator left to
@@ -38,7 +39,8 @@ Review of the architecture
        answer then frees it with no NACK and no effect on delivery order. A
        resync for a NACKED entry unlinks it from the doubly linked NACK
        list.
-     - planned: test_resync_overtakes_answer, make model
+     - test_review ``test_resync_overtakes_answer`` (ordered and
+       unordered). Planned: make model
    * - 3
      - A reset in mid-traffic leaves armed timers, wheel links and
        scheduler membership in RAM. After a new set-up a wake is ignored and
@@ -61,7 +63,7 @@ Review of the architecture
      - A pull-data resync completes a pull only if its PSN was not yet
        received and its RSN matches the entry. Otherwise it is only
        acknowledged.
-     - planned: test_pull_data_resync_after_reuse
+     - test_review ``test_pull_data_resync_after_reuse``
    * - 5
      - A paced connection waits in a calendar slot and then owes an ACK.
        The wake is ignored for up to 32.8 µs, the peer probes and cuts its
@@ -69,7 +71,7 @@ Review of the architecture
      - High
      - ACKs, NACKs and NACK queries have their own scheduler membership and
        list, and an ACK event leaves the data membership alone.
-     - planned: test_paced_ack_delay
+     - test_review ``test_paced_ack_delay``
    * - 6
      - A pull on an otherwise idle connection fails only on the descriptor
        reserve. The connection is dropped from the scheduler and nothing
@@ -77,7 +79,7 @@ Review of the architecture
      - High
      - Each class has a pool-wait list, and freed entries move its waiters
        back to the ready list.
-     - planned: test_descriptor_pool_wait
+     - test_review ``test_descriptor_pool_wait`` (known issue)
    * - 7
      - An unordered pull completes on arrival and its ITT entry is unlinked
        from the middle of the singly linked RSN list, or a queue append
@@ -87,7 +89,7 @@ Review of the architecture
      - The ITT entry has separate RSN-list and queue links. An unordered
        pull completion only marks the entry, and the entry is freed when the
        completion walk reaches it at the head.
-     - planned: test_unordered_mixed_completion
+     - test_review ``test_unordered_mixed_completion``
    * - 8
      - An RNR retry is lost after its descriptor was freed by the received
        bit of the first copy. Nothing is armed, and the transaction waits
@@ -98,7 +100,8 @@ Review of the architecture
        when a new NACK names it. The retransmit timer is armed for the
        lost-NACK timeout while the peer's acknowledged base trails its
        received base.
-     - planned: test_rnr_retry_lost, test_rnr_nack_lost_twice
+     - test_review ``test_rnr_retry_lost``, test_lossy
+       ``test_rnr_nack_lost_twice``
    * - 9
      - The window-change path through the rate-update engine and the
        context store, behind the two walks of the same ACK, takes 43 to 53
@@ -198,7 +201,7 @@ needed a fix.
      - The target reports each accepted retry in its next ACK, which frees
        the retry's descriptor. Later losses are covered by the NACK query,
        which is answered with ``NK_NONE_PENDING`` while no NACK is pending.
-     - planned: test_slow_ulp_rnr_retry
+     - test_review ``test_slow_ulp_rnr_retry`` (known issue)
    * - 5
      - On an ordered connection a packet lost behind an RNR'd request is
        resent, dropped behind the held tail on every copy, and runs out of
@@ -208,7 +211,7 @@ needed a fix.
      - The refused copy is answered with an order-wait NACK, which resets
        its retransmit count and delays the next resend without a rate cut.
        A refused resync is handled the same way.
-     - planned: test_ordered_loss_behind_rnr
+     - test_review ``test_ordered_loss_behind_rnr``
 
 Review of the reclaim paths
 ---------------------------

@@ -378,10 +378,11 @@ async def test_pull_data_resync_after_reuse(dut):
     seed = 2401
     env = await start_pair(dut, seed)
     rng = random.Random(seed)
-    pairs = [(24, peer_of(24), False), (25, peer_of(25), False)]
-    (a_conn, b_conn, _), (a_other, b_other, _) = pairs
+    pairs = [(24 + index, peer_of(24 + index), False) for index in range(5)]
+    (a_conn, b_conn, _), (a_other, _, _) = pairs[:2]
     await env.connect_many(pairs)
     await set_params(env, names=("b",), rto_min=60000, probe_min=60000, retx_limit=2)
+    env.watchdog_cycles = 400_000
     watch = RxWatch(env)
     shaper = Shaper(env)
 
@@ -404,24 +405,23 @@ async def test_pull_data_resync_after_reuse(dut):
     itt_idx = request.header.itt_idx
     cocotb.log.info("first pull completed %s with ITT %d", status_of(first), itt_idx)
 
-    # Push on the other connection until the ITT entries ahead of it have been given out
-    def last_push_idx():
-        pushes = sent_on(env, "a", a_other, lay.PT_PUSH)
-        return pushes[-1].header.itt_idx if pushes else None
+    # Push on other connections until the ITT entries ahead of it have been given out
+    push_conns = [a for a, _, _ in pairs[1:]]
 
-    pushed = 0
-    while pushed < 2 * CFG.pool and not resync_at_a():
-        index = last_push_idx()
-        if index is not None and (itt_idx - index) % CFG.pool <= 40 and env.initiator("a").idle():
-            break
-        if env.initiator("a").idle():
-            for _ in range(32):
-                env.initiator("a").add(a_other, lay.OP_PUSH, 0, rng.getrandbits(48))
-            pushed += 32
-        await ClockCycles(dut.clk, 100)
-    await wait_until(env, lambda: len(sent_on(env, "a", a_other, lay.PT_PUSH)) >= pushed, 40_000,
-                     "the pushes")
-    cocotb.log.info("%d pushes sent, the last with ITT %s", pushed, last_push_idx())
+    def pushes_sent():
+        return sorted((p for a in push_conns for p in sent_on(env, "a", a, lay.PT_PUSH)),
+                      key=lambda p: p.sent_ns)
+
+    # ITT entries are handed out in the order they were freed, so the entry comes back after
+    # every other entry has been taken once
+    pushed = CFG.pool - 1 - 24
+    for index in range(pushed):
+        env.initiator("a").add(push_conns[index % len(push_conns)], lay.OP_PUSH, 0,
+                               rng.getrandbits(48))
+    await wait_until(env, lambda: len(pushes_sent()) >= pushed, 100_000, "the pushes")
+    cocotb.log.info("%d pushes sent, ITT %d to %d", pushed,
+                    min(p.header.itt_idx for p in pushes_sent()),
+                    max(p.header.itt_idx for p in pushes_sent()))
 
     # Post pulls until one takes the same ITT entry
     def reused():
@@ -429,7 +429,7 @@ async def test_pull_data_resync_after_reuse(dut):
                 if p.header.itt_idx == itt_idx and p is not request]
 
     posted = 0
-    while not reused() and posted < 128 and not resync_at_a():
+    while not reused() and posted < 64 and not resync_at_a():
         for index in range(16):
             env.initiator("a").add((a_conn, a_other)[index % 2], lay.OP_PULL, 256,
                                    rng.getrandbits(48))
@@ -452,7 +452,7 @@ async def test_pull_data_resync_after_reuse(dut):
     statuses = {}
     for txn in pulls:
         statuses[status_of(txn)] = statuses.get(status_of(txn), 0) + 1
-    cocotb.log.info("later pulls %s", statuses)
+    cocotb.log.info("later requests %s", statuses)
     env.model.check(status_of(first) == "SUCCESS", f"first pull {status_of(first)}")
     for txn in pulls:
         env.model.check(status_of(txn) == "SUCCESS", f"{txn.name()}: {status_of(txn)} after the "
@@ -693,7 +693,12 @@ async def test_slow_ulp_rnr_retry(dut):
                         a_conn, "ordered" if ordered else "unordered",
                         [(t.rsn, status_of(t), len(t.deliveries)) for t in txns], len(copies),
                         len(queries), len(none))
+        acks = [(p.sent_ns, p.header.rcv_base, p.header.ack_base) for p in env.transmitted["b"]
+                if p.is_ack() and p.header.src_conn == b_conn]
+        cocotb.log.info("b:%d ACKs as (ns, rcv_base, ack_base): %s", b_conn, acks)
         env.model.check(not sent_on(env, "a", a_conn, lay.PT_RESYNC), f"a:{a_conn}: resync sent")
+        env.model.check(queries and none, f"a:{a_conn}: {len(queries)} NACK queries and {len(none)} "
+                        "NONE_PENDING answers while the ULP held the retry")
         for txn in txns:
             env.model.check(status_of(txn) == "SUCCESS", f"{txn.name()}: {status_of(txn)}")
         env.model.check(len(txns[0].deliveries) == 2, f"a:{a_conn} rsn 0 delivered "
@@ -744,7 +749,14 @@ async def test_ordered_loss_behind_rnr(dut):
 
 # Pytest entries, one build of the pair harness for this module
 
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_teardown_stale_answer": "a reused TTT entry comes back with the same allocation tag, so "
+                                  "the stale answer is applied to the new owner",
+    "test_descriptor_pool_wait": "after a burst of reordered ACKs, descriptors and TTT entries of "
+                                 "the instance stay allocated at idle",
+    "test_slow_ulp_rnr_retry": "no NACK query is sent while the acknowledged base trails the "
+                               "received base behind a slow ULP",
+}
 
 
 def known(name):
