@@ -79,6 +79,7 @@ class Connection:
     lowest_open_rsn: int = 0
     last_first_rsn: int = None
     redelivery_order: list = field(default_factory=list)
+    give_up: set = field(default_factory=set)
 
 
 class Model:
@@ -149,6 +150,14 @@ class Model:
 
     def tear_down(self, inst, conn):
         self.connection(inst, conn).state = lay.CONN_IDLE
+
+    def allow_statuses(self, inst, conn, statuses):
+        """Let open transactions of a connection end with these statuses, answered or not.
+
+        A teardown, a reclaim or the retransmit limit can end a transaction whose target
+        has already answered, as long as its completion has not been reported.
+        """
+        self.connection(inst, conn).give_up.update(statuses)
 
     def reset(self, inst):
         """Forget every connection and transaction of an instance after a block reset."""
@@ -306,10 +315,12 @@ class Model:
             self.check(cpl.tag == txn.tag, f"{where}: tag {cpl.tag:#06x}, request {txn.tag:#06x}")
         self.check(cpl.op == txn.op, f"{where}: op {cpl.op}, request {txn.op}")
         status_name = lay.STATUS_NAMES.get(cpl.status, str(cpl.status))
-        if txn.expected is None:
+        allowed = self.connection(inst, cpl.conn).give_up if not txn.not_active else set()
+        if txn.expected is None or cpl.status in allowed:
             give_up = cpl.status in (lay.ST_RETRY_EXHAUSTED, lay.ST_RECLAIMED, lay.ST_TORN_DOWN)
-            self.check(give_up and self.allow_give_up, f"{where}: {txn.name()} completed with "
-                       f"{status_name} before any final answer")
+            self.check(give_up and (self.allow_give_up or cpl.status in allowed),
+                       f"{where}: {txn.name()} completed with {status_name} before any final "
+                       "answer")
             self.check(cpl.code == 0, f"{where}: code {cpl.code} with {status_name}")
             self.check(cpl.length == txn.length, f"{where}: length {cpl.length}, request {txn.length}")
         else:

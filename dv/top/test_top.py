@@ -1,6 +1,5 @@
 """Top-level tests of the transport"""
 
-import fcntl
 import heapq
 import os
 import random
@@ -685,40 +684,10 @@ PAIR_TESTS = [known(name) for name in [
 FULL_TESTS = ["test_full_size_smoke"]
 
 
-def top_sources():
-    """The transport's file list, else every RTL file with the packages first."""
-    from common import runner
-
-    rtl = runner.RTL
-    listed = rtl / "isz_transport.f"
-    if listed.exists():
-        sources = runner.read_filelist("isz_transport.f")
-    else:
-        packages = [rtl / "isz_pkg.sv"] + sorted(p for p in rtl.glob("*_pkg.sv") if p.name != "isz_pkg.sv")
-        common = runner.read_filelist("common.f")
-        others = sorted(p for p in rtl.glob("isz_*.sv") if not p.name.endswith("_pkg.sv"))
-        sources = [str(p) for p in packages] + common + [str(p) for p in others]
-    return sources
-
-
 def run_harness(toplevel, build_name, testcase, conns, full_size=False):
-    from common import runner
+    from env.harness import run_harness as run_top
 
-    build = runner.BUILD / build_name
-    build.mkdir(parents=True, exist_ok=True)
-    with open(build.parent / f"{build_name}.lock", "w") as lock:
-        # Cases of one build run one at a time, because they share its folder
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        runner.run(
-            toplevel,
-            "test_top",
-            top_sources() + [str(HERE / f"{toplevel}.sv")],
-            build_name,
-            parameters={"FULL_SIZE": 1} if full_size else {},
-            testcase=testcase,
-            test_dir=str(HERE),
-            extra_env={"ISZ_CONNS": str(conns)},
-        )
+    run_top("test_top", toplevel, build_name, testcase, conns, full_size)
 
 
 @pytest.mark.parametrize("testcase", SINGLE_TESTS)
