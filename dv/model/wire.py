@@ -15,6 +15,7 @@ class Sent:
     code: int
     first_ns: int
     copies: set = field(default_factory=set)
+    older: set = field(default_factory=set)
     attempts: int = 0
     txn: object = None
     resyncs: int = 0
@@ -251,9 +252,13 @@ class WireChecker:
         self.same_copy(sent, h, where)
         if (h.retry, h.attempt) in sent.copies:
             return
+        previous = sent.attempts % 8
+        if (h.retry, h.attempt) != (1, (previous + 1) % 8) and (h.retry, h.attempt) in sent.older:
+            # A copy of an earlier attempt keeps its own descriptor, so loss recovery can
+            # resend it after the retry went out while no ACK reported it received
+            return
 
         # RNR retry
-        previous = sent.attempts % 8
         self.check(h.retry == 1 and h.attempt == (previous + 1) % 8,
                    f"{where}: copy with retry {h.retry} attempt {h.attempt} after attempt {previous}")
         # Only a NACK that arrived after the answered copy was sent can start this retry
@@ -261,11 +266,13 @@ class WireChecker:
                  if n[0] == lay.NK_RNR and n[1] == h.psn and n[2] == previous
                  and n[4] >= sent.attempt_ns]
         self.check(nacks, f"{where}: RNR retry without an RNR NACK for attempt {previous}")
-        earliest = min(n[4] + n[3] * 1000 for n in nacks) % lay.TIME_MOD
-        self.check(lay.time_before_eq(earliest, h.t1), f"{where}: RNR retry sent at {h.t1}, "
-                   f"before the delay ended at {earliest}")
+        if nacks:
+            earliest = min(n[4] + n[3] * 1000 for n in nacks) % lay.TIME_MOD
+            self.check(lay.time_before_eq(earliest, h.t1), f"{where}: RNR retry sent at {h.t1}, "
+                       f"before the delay ended at {earliest}")
         sent.attempts += 1
         sent.attempt_ns = now_ns
+        sent.older |= sent.copies
         sent.copies = {(h.retry, h.attempt)}
 
     def check_pull_request(self, inst, c, packet, where, now_ns):

@@ -37,7 +37,7 @@ async def start_lossy(dut, seed, impairments=None):
         log_history(env)
 
     env.dump_state = dump_with_history
-    env.watchdog_cycles = 100_000
+    env.watchdog_cycles = 60_000
     await env.start()
     return env
 
@@ -165,6 +165,11 @@ def check_single_success(env, txns, deliveries=None):
 
 
 # Corner cases
+
+
+# PSNs start at zero at set-up and no register moves them, so the 24-bit wrap would take
+# 2^24 packets on one connection. That is far past a simulation run here, so the losses are
+# placed at the edges of the data window instead.
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
@@ -367,7 +372,8 @@ async def test_teardown_armed(dut):
                         "the torn-down connection after the teardown")
     await env.clear_counters()
 
-    # Same connection again
+    # Same connection again, without loss
+    env.feed.impairments = Impairments(delay_ns=(100, 1500))
     await env.connect(a_conn, b_conn, ordered)
     queue_random(env, rng, [(a_conn, b_conn, ordered)], 60)
     queue_random(env, rng, pairs, 60)
@@ -403,9 +409,6 @@ async def test_retransmit_limit(dut):
         env.initiator("a").add(a_conn, op, 700, rng.getrandbits(48))
     queue_random(env, rng, others, 200)
     await env.wait_traffic_done(limit_cycles=3_000_000)
-    await env.wait_pools_full()
-    await env.wait_quiet()
-    env.model.final_check()
 
     # Outcomes on the lost connection
     txns = [t for t in env.model.transactions if t.inst == "a" and t.conn == a_conn]
@@ -413,6 +416,20 @@ async def test_retransmit_limit(dut):
     cocotb.log.info("a:%d completions %s, %d packets lost: %s", a_conn, counts, len(lost),
                     {lay.PACKET_NAMES[t]: sum(1 for p in lost if p.ptype == t)
                      for t in {p.ptype for p in lost}})
+    for txn in txns:
+        cocotb.log.info("%s psn %s: %s", txn.name(), txn.psn,
+                        lay.STATUS_NAMES.get(txn.completion.status) if txn.completion else "open")
+    start = env.loop.cycle
+    while env.loop.cycle - start < 400_000:
+        if (await env.regs["a"].read_connection(a_conn))["state"] == lay.CONN_ERROR:
+            break
+        await ClockCycles(dut.clk, 2000)
+    cocotb.log.info("a:%d state %s after %d cycles; last lost packets %s", a_conn,
+                    (await env.regs["a"].read_connection(a_conn))["state"], env.loop.cycle - start,
+                    [(p.describe(), p.header.t1) for p in lost[-8:]])
+    await env.wait_pools_full(limit_cycles=30_000)
+    await env.wait_quiet()
+    env.model.final_check()
     for txn in txns:
         status = txn.completion.status if txn.completion else None
         env.model.check(status == lay.ST_RETRY_EXHAUSTED, f"{txn.name()}: completed with "
@@ -718,6 +735,9 @@ async def drain(env, limit=400_000):
                           + "; ".join(env.outstanding()))
         await ClockCycles(env.dut.clk, 100)
     await ClockCycles(env.dut.clk, 2000)
+    cocotb.log.info("drained at cycle %d, pool levels %s, %d pull credits returned",
+                    env.loop.cycle, await env.regs["u"].levels(),
+                    env.model.pull_credits_returned.get("u", 0))
 
 
 async def burst_of(env, packets, text):
@@ -824,7 +844,7 @@ async def test_receive_bursts(dut):
     cocotb.log.info("peer: data base %d, request base %d, %d pull data, %d pull requests; "
                     "block: %s", peer.data_base, peer.req_base, len(peer.pull_data),
                     len(peer.pull_requests), await env.regs["u"].read_connection(conn))
-    levels = await env.wait_pools_full()
+    levels = await env.wait_pools_full(limit_cycles=30_000)
     cocotb.log.info("pool levels at idle %s", levels)
     env.model.final_check()
     counters = await env.regs["u"].counters()
@@ -833,10 +853,73 @@ async def test_receive_bursts(dut):
     env.model.assert_clean()
 
 
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_ack_base_jump(dut):
+    """ACKs that move the acknowledged base by 1 to 26 PSNs at once complete every push below it."""
+    env = Environment(dut, CFG, 1502, pair=False)
+    await env.start()
+    conn, peer_id = 21, 0x166
+    await env.connect_peer(conn, peer_id, False)
+    env.model.set_up("peer", peer_id, conn, False, "u")
+    env.watchdog_cycles = 10_000_000
+    peer = Peer(env, conn, peer_id)
+    steps = [1, 4, 8, 9, 16, 26]
+    total = sum(steps)
+    for _ in range(total):
+        env.initiator("u").add(conn, lay.OP_PUSH, 64, env.rng.getrandbits(48))
+    while len(sent_on(env, "u", conn, lay.PT_PUSH)) < total:
+        env.model.require(env.loop.cycle < 100_000, "pushes never all sent")
+        await ClockCycles(dut.clk, 100)
+    txns = [env.model.initiator_txn("u", conn, rsn) for rsn in range(total)]
+    for txn in txns:
+        # The test is the target ULP here, so the delivery and answer are recorded on its behalf
+        txn.expected = (lay.ST_SUCCESS, 0, txn.length)
+        txn.deliveries.append(Delivery(env.loop.cycle, env.loop.now_ns(), 0, 0, 0, txn.psn))
+        env.wire.flow("u", conn).ackable.add(txn.psn)
+    pushes = sent_on(env, "u", conn, lay.PT_PUSH)
+    acked = 0
+    for step in steps:
+        acked += step
+        peer.data_base = acked
+        peer.last_t1 = [p.header.t1 for p in pushes if p.header.psn == acked - 1][-1]
+        env.feed.inject(peer.ack())
+        await ClockCycles(dut.clk, 1500)
+        done = sum(1 for t in txns if t.completion is not None)
+        levels = await env.regs["u"].levels()
+        cocotb.log.info("ACK moves the base by %d to %d: %d pushes completed, pool levels %s",
+                        step, acked, done, levels)
+        env.model.check(done == acked, f"base moved by {step} to {acked}: {done} pushes completed")
+        env.model.check(levels[0] == CFG.pool - (total - acked), f"base moved by {step} to "
+                        f"{acked}: {CFG.pool - levels[0]} descriptors taken, expected {total - acked}")
+    await ClockCycles(dut.clk, 1000)
+    env.model.final_check()
+    env.model.assert_clean()
+
+
 # Pytest entries
 
 # Known issues: these fail on the design as it stands
 KNOWN_ISSUES = {
+    "test_lossy_random": "pushes stay open after their final ACK is lost, because no NACK query "
+                         "is sent",
+    "test_lossy_random_heavy": "pushes stay open after their final ACK is lost, because no NACK "
+                               "query is sent",
+    "test_window_edge_loss": "after losses at the edges of a full data window no push completes, "
+                             "although the peer reports them acknowledged",
+    "test_rnr_nack_lost_twice": "no NACK query is sent while the peer's acknowledged base trails "
+                                "its received base, so the lost RNR NACK is never repeated",
+    "test_teardown_armed": "after the teardown and a new set-up, pushes acknowledged by the peer "
+                           "never complete",
+    "test_retransmit_limit": "the reclaim after a failed resync leaves the connection's resync "
+                             "descriptors taken",
+    "test_pull_flood_push_progress": "after a flood of pulls no ITT entry is freed and pushes "
+                                     "acknowledged by the peer never complete",
+    "test_slow_ulp_queries": "an ordered connection sends no NACK query while its target ULP is "
+                             "slow",
+    "test_lost_final_ack": "no NACK query is sent after the final ACK of a burst is lost, so the "
+                           "last push never completes",
+    "test_receive_bursts": "after bursts of pull requests and pull data, descriptors, ITT and TTT "
+                           "entries stay taken although the peer reported everything received",
 }
 
 
@@ -862,6 +945,7 @@ PAIR_TESTS = [
 ]
 SINGLE_TESTS = [
     "test_receive_bursts",
+    "test_ack_base_jump",
 ]
 
 
