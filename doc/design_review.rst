@@ -28,7 +28,9 @@ Review of the architecture
        changes on every allocation. An answer whose tag differs is dropped
        and counted.
      - dv/unit/txn ``teardown_walk`` (unit level, late answers dropped by
-       tag). Planned at the top level: test_teardown_stale_answer
+       tag). At the top level dv/top/test_lossy.py ``test_teardown_armed``
+       is a known issue (traffic after the new set-up hangs). Planned:
+       test_teardown_stale_answer
    * - 2
      - A resync overtakes the ULP's answer to the delayed original. The ULP
        then answers RNR, so the entry is NACKED with no initiator left to
@@ -92,7 +94,8 @@ Review of the architecture
        when a new NACK names it. The retransmit timer is armed for the
        lost-NACK timeout while the peer's acknowledged base trails its
        received base.
-     - planned: test_rnr_retry_lost, test_rnr_nack_lost_twice
+     - dv/top/test_lossy.py ``test_rnr_nack_lost_twice`` is a known issue
+       (no NACK query is sent). Planned: test_rnr_retry_lost
    * - 9
      - The window-change path through the rate-update engine and the
        context store, behind the two walks of the same ACK, takes 43 to 53
@@ -160,7 +163,8 @@ needed a fix.
      - Every push copy carries an attempt number that the RNR NACK echoes.
        The initiator ignores a NACK for any attempt but the current one, and
        the target accepts a retry only for the NACKed attempt plus one.
-     - planned: test_rnr_nack_duplicate, make model
+     - dv/top/test_lossy.py ``test_rnr_nack_duplicate`` and
+       ``test_rnr_attempt_wrap``. Planned: make model
    * - 2
      - A retry or resync arrives for a PSN already received, and the target
        has no way to find its TTT entry short of searching a RAM.
@@ -179,7 +183,8 @@ needed a fix.
      - High
      - The ITT pool keeps a reserve for pushes. The ULP holds pull credits
        and gets one back for each pull entry freed.
-     - planned: test_pull_flood_push_progress
+     - dv/top/test_lossy.py ``test_pull_flood_push_progress`` is a known
+       issue (no ITT entry is freed after the flood)
    * - 4
      - The target accepts an RNR retry but its ULP is slow to answer. The
        retry is not acknowledged, so the initiator resends it to the limit
@@ -189,7 +194,8 @@ needed a fix.
      - The target reports each accepted retry in its next ACK, which frees
        the retry's descriptor. Later losses are covered by the NACK query,
        which is answered with ``NK_NONE_PENDING`` while no NACK is pending.
-     - planned: test_slow_ulp_rnr_retry
+     - dv/top/test_lossy.py ``test_slow_ulp_queries`` is a known issue (no
+       NACK query on an ordered connection)
    * - 5
      - On an ordered connection a packet lost behind an RNR'd request is
        resent, dropped behind the held tail on every copy, and runs out of

@@ -427,9 +427,6 @@ async def test_retransmit_limit(dut):
     cocotb.log.info("a:%d state %s after %d cycles; last lost packets %s", a_conn,
                     (await env.regs["a"].read_connection(a_conn))["state"], env.loop.cycle - start,
                     [(p.describe(), p.header.t1) for p in lost[-8:]])
-    await env.wait_pools_full(limit_cycles=30_000)
-    await env.wait_quiet()
-    env.model.final_check()
     for txn in txns:
         status = txn.completion.status if txn.completion else None
         env.model.check(status == lay.ST_RETRY_EXHAUSTED, f"{txn.name()}: completed with "
@@ -463,8 +460,11 @@ async def test_retransmit_limit(dut):
                         f"EQ_RECLAIMED before EQ_RESYNC_FAILED: {codes}")
     b_entries = await env.regs["b"].error_queue()
     env.model.check(not b_entries, f"B error queue: {[e[:4] for e in b_entries]}")
+    await env.wait_quiet()
     for name in env.names:
         await env.check_counters(name, clean=False)
+    env.model.final_check()
+    await env.wait_pools_full(limit_cycles=30_000)
 
     # Tear the connection down on both ends and use it again
     await env.regs["a"].tear_down(a_conn)
