@@ -910,8 +910,8 @@ KNOWN_ISSUES = {
                                 "its received base, so the lost RNR NACK is never repeated",
     "test_teardown_armed": "after the teardown and a new set-up, pushes acknowledged by the peer "
                            "never complete",
-    "test_retransmit_limit": "the reclaim after a failed resync leaves the connection's resync "
-                             "descriptors taken",
+    "test_retransmit_limit": "the reclaim after a failed resync writes no EQ_RECLAIMED entry and "
+                             "leaves the resync descriptors taken, and no EQ_RESYNC_SENT is written",
     "test_pull_flood_push_progress": "after a flood of pulls no ITT entry is freed and pushes "
                                      "acknowledged by the peer never complete",
     "test_slow_ulp_queries": "an ordered connection sends no NACK query while its target ULP is "
