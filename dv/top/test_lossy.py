@@ -37,7 +37,7 @@ async def start_lossy(dut, seed, impairments=None):
         log_history(env)
 
     env.dump_state = dump_with_history
-    env.watchdog_cycles = 60_000
+    env.watchdog_cycles = 50_000
     await env.start()
     return env
 
@@ -392,7 +392,7 @@ async def test_retransmit_limit(dut):
     pairs = connection_pairs(8, lambda index: index % 2 == 1)
     await env.connect_many(pairs)
     await set_params(env, rto_min=3000, probe_min=2000, retx_limit=2)
-    env.watchdog_cycles = 400_000
+    env.watchdog_cycles = 100_000
     a_conn, b_conn, _ = pairs[2]
     others = [p for p in pairs if p[0] != a_conn]
     lost = []
@@ -420,7 +420,7 @@ async def test_retransmit_limit(dut):
         cocotb.log.info("%s psn %s: %s", txn.name(), txn.psn,
                         lay.STATUS_NAMES.get(txn.completion.status) if txn.completion else "open")
     start = env.loop.cycle
-    while env.loop.cycle - start < 400_000:
+    while env.loop.cycle - start < 100_000:
         if (await env.regs["a"].read_connection(a_conn))["state"] == lay.CONN_ERROR:
             break
         await ClockCycles(dut.clk, 2000)
