@@ -908,8 +908,8 @@ KNOWN_ISSUES = {
                              "although the peer reports them acknowledged",
     "test_rnr_nack_lost_twice": "no NACK query is sent while the peer's acknowledged base trails "
                                 "its received base, so the lost RNR NACK is never repeated",
-    "test_teardown_armed": "after the teardown and a new set-up, pushes acknowledged by the peer "
-                           "never complete",
+    "test_teardown_armed": "after a teardown that follows lossy traffic and a new set-up, pushes "
+                           "acknowledged by the peer never complete",
     "test_retransmit_limit": "the reclaim after a failed resync writes no EQ_RECLAIMED entry and "
                              "leaves the resync descriptors taken, and no EQ_RESYNC_SENT is written",
     "test_pull_flood_push_progress": "after a flood of pulls no ITT entry is freed and pushes "
