@@ -29,7 +29,8 @@ Review of the architecture
        and counted.
      - dv/unit/txn ``teardown_walk`` (unit level, late answers dropped by
        tag). At the top level dv/top/test_lossy.py ``test_teardown_armed``
-       is a known issue (traffic after the new set-up hangs). Planned:
+       is a known issue (after lossy traffic, pushes on the connection set up
+       again never complete). Planned:
        test_teardown_stale_answer
    * - 2
      - A resync overtakes the ULP's answer to the delayed original. The ULP
