@@ -25,9 +25,6 @@ from test_top import CFG, connection_pairs, mixed_policy, peer_of, queue_random 
 
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
 
-GIVE_UP = (lay.ST_RETRY_EXHAUSTED, lay.ST_RECLAIMED, lay.ST_TORN_DOWN)
-
-
 async def start_lossy(dut, seed, impairments=None):
     env = Environment(dut, CFG, seed, pair=True, impairments=impairments)
     dump_state = env.dump_state
@@ -199,7 +196,7 @@ async def test_window_edge_loss(dut):
     cocotb.log.info("dropped first copies of PSNs %s, data window peak %d", sorted(dropped), peak)
     env.model.check(dropped == edges, f"only PSNs {sorted(dropped)} of {sorted(edges)} were sent")
     env.model.check(peak >= lay.DATA_WINDOW - 2, f"the data window never filled (peak {peak})")
-    pushes = [p for p in sent_on(env, "a", a_conn, lay.PT_PUSH)]
+    pushes = sent_on(env, "a", a_conn, lay.PT_PUSH)
     for psn in sorted(edges):
         copies = [p for p in pushes if p.header.psn == psn]
         env.model.check(len(copies) >= 2, f"PSN {psn} sent {len(copies)} times after its loss")
