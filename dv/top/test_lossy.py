@@ -737,7 +737,7 @@ async def drain(env, limit=400_000):
                     env.model.pull_credits_returned.get("u", 0))
 
 
-async def burst_of(env, packets, text):
+async def burst_of(env, packets, text, counted=None):
     counters_before = await env.regs["u"].counters()
     for packet in packets:
         env.feed.inject(packet)
@@ -745,6 +745,9 @@ async def burst_of(env, packets, text):
     while env.feed.in_flight() or env.endpoints["u"].packet_source.current:
         await ClockCycles(env.dut.clk, 10)
     cycles = env.loop.cycle - start
+
+    # Let the receive pipeline finish the headers it has taken before the counters are read
+    await ClockCycles(env.dut.clk, 1000)
     counters = await env.regs["u"].counters()
     change = [after - before for after, before in zip(counters, counters_before)]
     cocotb.log.info("%s: %d headers taken in %d cycles, counters moved %s", text, len(packets),
@@ -753,6 +756,11 @@ async def burst_of(env, packets, text):
     for index in (reg.CNT_RX_DROP_NO_SLOT, reg.CNT_RX_DROP_NO_TTT):
         env.model.check(change[index] == 0, f"{text}: {reg.COUNTER_NAMES[index]} moved by "
                         f"{change[index]}")
+    env.model.check(change[reg.CNT_RX_PACKETS] >= len(packets), f"{text}: RX_PACKETS moved by "
+                    f"{change[reg.CNT_RX_PACKETS]} for {len(packets)} headers")
+    if counted is not None:
+        env.model.check(change[counted] == len(packets), f"{text}: {reg.COUNTER_NAMES[counted]} "
+                        f"moved by {change[counted]} for {len(packets)} headers")
     return change
 
 
@@ -825,10 +833,10 @@ async def test_receive_bursts(dut):
                for i in range(count)]
     for packet in packets:
         env.wire.flow("peer", peer_id).ackable.add(packet.header.psn)
-    await burst_of(env, packets, "resyncs")
+    await burst_of(env, packets, "resyncs", reg.CNT_RESYNC_RECEIVED)
     await drain(env)
     await burst_of(env, [peer.header(lay.PT_NACK, nack_kind=lay.NK_NONE_PENDING, psn=peer.data_base)
-                         for _ in range(count)], "NACKs")
+                         for _ in range(count)], "NACKs", reg.CNT_NACK_RECEIVED)
     await burst_of(env, [peer.header(lay.PT_NACK_QUERY, psn=base + count) for _ in range(count)],
                    "NACK queries")
     await burst_of(env, [peer.ack() for _ in range(count)], "BACKs")
