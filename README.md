@@ -90,6 +90,10 @@ configuration struct.
 | Rate-update error against the float reference | 1 LSB | 1 LSB | `make test` (dv/unit/rue) |
 | Context grant latency, idle: hit, clean miss, dirty miss | | 2, 3, 4 cycles | `make test` (dv/unit/ctx_store) |
 | Context store throughput under thrash, per slice | | 0.74 to 0.77 acquires per cycle | `make test` (dv/unit/ctx_store) |
+| Packets per cycle each way, 2,048 connections, random traffic, two instances | 0.25 over 200,000 cycles | 0.251 TX and 0.254 RX (0.141 and 0.140 data packets) over the first 10,000 cycles, then an assertion stops the run | `make test` (dv/top/test_targets.py) |
+| Departure of paced pushes at 90 Mpps on 2,048 connections, against the interval from the previous departure | 99 % within 64 ns, none early | 73.5 % within 64 ns, p99 1,979 ns late, 1,994 of 5,891 up to 24 ns early | `make test` (dv/top/test_targets.py) |
+| Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, all connections busy | 40 | 429 (one sample, then an assertion stops the run) | `make test` (dv/top/test_targets.py) |
+| Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, one other connection pair busy | 40 | 35 to 160, median 80 (12 samples) | `make test` (dv/top/test_targets.py) |
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 166 s | `make model` |
 | Context-store pipeline model, 1 slice, 2 lines, 3 ports | no error, bounded grant | 23,860,188 states, 187 s, every grant within 16 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs, 37 s | `make formal` |
@@ -116,7 +120,10 @@ Each line is a feature not yet built, a failing test or a missed target.
 | lossy network | `dv/top/test_lossy.py` runs both instances through drops, duplicates, reordering and lost-ACK bursts, and the requirements' corner cases. 4 of its 14 tests pass (ACK echo of a retransmission, RNR attempt wrap, duplicate RNR NACK, ACK base jumps), and 10 are marked as known issues: no NACK query is sent while the peer's acknowledged base trails its received base (lost final ACK, RNR NACK lost twice, slow target ULP, both random runs), no push completes on a connection once an early data packet was lost in a full window, pushes on a connection set up again after a teardown in lossy traffic never complete, a flood of pulls or 256-header bursts of pull requests and pull data leave descriptors, ITT and TTT entries taken, and the reclaim after a failed resync writes no `EQ_RECLAIMED` entry and leaves its resync descriptors taken. PSN wrap is not tested, because PSNs start at zero and no register moves them. |
 | receive bursts | `test_receive_bursts` offers 256 back-to-back headers of each type to one connection, with the ULP taking everything at once. `RX_DROP_NO_SLOT` and `RX_DROP_NO_TTT` stay at zero, because `rx_tready` holds the stream, and one connection takes a header every 8 to 27 cycles (256 pushes in 5,300 cycles, 256 pull data in 2,360). The test is a known issue for the pool entries it leaves taken (see lossy network). |
 | receive throughput | Pool reads in the receive processor issue only into an empty next stage, which removes a combinational loop through the pool arbiter and halves the rate of pull data and NACKs. |
-| targets | Not yet measured: 100 Mpps per direction over 200,000 cycles at 2,048 connections, 99 % of paced packets within 64 ns at 90 % load, and 40 cycles from an ACK to the next transmit decision. |
+| throughput target | `test_throughput` fails: random traffic on 2,048 connections stops on the `a_acquire_stable` assertion of the context store's receive port after about 15,700 cycles, with 0.251 TX and 0.254 RX packets per cycle over the first 10,000 cycles of the window, of which 0.14 are data packets. The 200,000-cycle figure is not yet measured. |
+| pacing target | `test_pacing` fails: at 90 Mpps on 2,048 paced connections 73.5 % of pushes leave within 64 ns of their pacing time (p99 1,979 ns late) and 1,994 of 5,891 leave up to 24 ns early. The run also sees 53 pushes sent again after the peer acknowledged them, and the request port takes 0.200 of the 0.225 requests per cycle offered. |
+| ACK-to-decision target | `test_ack_to_decision` fails: its one data-window sample at full load takes 429 cycles port to port, and the `a_acquire_stable` assertion then stops the run after about 14,900 cycles of load. `test_ack_to_decision_quiet`, with one other connection pair busy, fails too: a data-window ACK reaches the next push in 35 to 160 cycles port to port. |
+| congestion window | A connection set up with `CMD_CWND` of 4 packets sends 96 pushes with none acknowledged, so the congestion window does not limit new data and the congestion-window case of the ACK-to-decision figure cannot be measured (`test_ack_to_decision_quiet`). |
 | reclaim | The target side does not arm the reclaim timer for TTT entries, and a resync past the retransmit limit sets ERROR without running the reclaim walk. |
 | error queue | `EQ_RESYNC_SENT` entries are not written. The 64 entries sit in flops. |
 | list walks | To find the lowest waiting RNR request, the held walk reads up to 16 list entries under one lock, where the rule is 8. |
