@@ -20,6 +20,7 @@ from model import registers as reg  # noqa: E402
 from model.wire import parse  # noqa: E402
 
 from env.environment import Environment  # noqa: E402
+from env.harness import top_sources  # noqa: E402,F401
 from env.regbus import OKAY, SLVERR  # noqa: E402
 
 # Keep the AXI library's deprecation notices out of the log
