@@ -339,8 +339,8 @@ async def test_teardown_armed(dut):
                     "transactions open", a_conn, b_conn, env.loop.cycle, ack_due[-1], len(open_a),
                     len(open_b))
     env.model.check(open_a and open_b, "no transaction open at the teardown")
-    env.model.allow_statuses("a", a_conn, {lay.ST_TORN_DOWN})
-    env.model.allow_statuses("b", b_conn, {lay.ST_TORN_DOWN})
+    env.model.tearing_down("a", a_conn)
+    env.model.tearing_down("b", b_conn)
     teardown_ns = env.loop.now_ns()
     first = cocotb.start_soon(env.regs["a"].tear_down(a_conn))
     second = cocotb.start_soon(env.regs["b"].tear_down(b_conn))
@@ -362,7 +362,7 @@ async def test_teardown_armed(dut):
     for name in env.names:
         late = sum(1 for t in env.model.transactions for a in t.answers
                    if t.target == (name, b_conn if name == "b" else a_conn)
-                   and a.now_ns >= teardown_ns)
+                   and a.now_ns >= teardown_ns) + env.model.stale_answers.get(name, 0)
         stale = (await env.regs[name].counters())[reg.CNT_STALE_ANSWER]
         cocotb.log.info("%s: %d stale answers, %d answers after the teardown", name, stale, late)
         env.model.check(stale <= late, f"{name}: {stale} stale answers, only {late} answers to "
@@ -401,7 +401,7 @@ async def test_retransmit_limit(dut):
         return None
 
     env.feed.shape = shape
-    env.model.allow_statuses("a", a_conn, {lay.ST_RETRY_EXHAUSTED, lay.ST_RECLAIMED})
+    env.model.may_give_up("a", a_conn)
     for op in (lay.OP_PUSH, lay.OP_PULL, lay.OP_PUSH, lay.OP_PULL, lay.OP_PUSH):
         env.initiator("a").add(a_conn, op, 700, rng.getrandbits(48))
     queue_random(env, rng, others, 200)
@@ -424,6 +424,7 @@ async def test_retransmit_limit(dut):
     cocotb.log.info("a:%d state %s after %d cycles; last lost packets %s", a_conn,
                     (await env.regs["a"].read_connection(a_conn))["state"], env.loop.cycle - start,
                     [(p.describe(), p.header.t1) for p in lost[-8:]])
+    env.model.reclaimed("a", a_conn)
     for txn in txns:
         status = txn.completion.status if txn.completion else None
         env.model.check(status == lay.ST_RETRY_EXHAUSTED, f"{txn.name()}: completed with "
@@ -507,14 +508,25 @@ async def test_rnr_attempt_wrap(dut):
     for a_conn, _, _ in pairs:
         env.initiator("a").add(a_conn, lay.OP_PUSH, 2048, rng.getrandbits(48))
     await env.finish(clean=False, last=False)
-    for a_conn, b_conn, _ in pairs:
+
+    # The RNR answer on attempt 7 ends the push with a resync instead of a wrapped retry
+    limit = lay.RNR_RETRY_LIMIT
+    for a_conn, _, _ in pairs:
         pushes = sent_on(env, "a", a_conn, lay.PT_PUSH)
         attempts = [p.header.attempt for p in pushes if p.header.retry]
-        cocotb.log.info("a:%d retry attempts on the wire %s", a_conn, attempts)
-        env.model.check(len(set(attempts)) == 8, f"a:{a_conn}: attempts {sorted(set(attempts))} "
-                        "do not cover the wrap")
+        resyncs = sent_on(env, "a", a_conn, lay.PT_RESYNC)
+        cocotb.log.info("a:%d retry attempts on the wire %s, %d resyncs", a_conn, attempts,
+                        len(resyncs))
+        env.model.check(sorted(set(attempts)) == list(range(1, limit + 1)), f"a:{a_conn}: retry "
+                        f"attempts {sorted(set(attempts))}, expected 1 to {limit}")
+        env.model.check(resyncs, f"a:{a_conn}: no resync after RNR on attempt {limit}")
     cocotb.log.info("%d RNR NACKs each delivered twice", stats["nacks"])
-    check_single_success(env, env.model.transactions, deliveries=11)
+    for txn in env.model.transactions:
+        status = txn.completion.status if txn.completion else None
+        env.model.check(status == lay.ST_RETRY_EXHAUSTED, f"{txn.name()}: completed with "
+                        f"{lay.STATUS_NAMES.get(status)}, expected RETRY_EXHAUSTED")
+        env.model.check(len(txn.deliveries) == limit + 1, f"{txn.name()}: delivered "
+                        f"{len(txn.deliveries)} times, expected {limit + 1}")
     env.model.assert_clean()
 
 
