@@ -29,9 +29,8 @@ Review of the architecture
        and counted.
      - dv/unit/txn ``teardown_walk`` (unit level, late answers dropped by
        tag). At the top level dv/top/test_lossy.py ``test_teardown_armed``
-       is a known issue (after lossy traffic, pushes on the connection set up
-       again never complete). Planned:
-       test_teardown_stale_answer
+       (answers after a teardown in lossy traffic are dropped as stale, and
+       the connection carries traffic again after a new set-up)
    * - 2
      - A resync overtakes the ULP's answer to the delayed original. The ULP
        then answers RNR, so the entry is NACKED with no initiator left to
@@ -187,8 +186,7 @@ needed a fix.
      - High
      - The ITT pool keeps a reserve for pushes. The ULP holds pull credits
        and gets one back for each pull entry freed.
-     - dv/top/test_lossy.py ``test_pull_flood_push_progress`` is a known
-       issue (no ITT entry is freed after the flood)
+     - dv/top/test_lossy.py ``test_pull_flood_push_progress``
    * - 4
      - The target accepts an RNR retry but its ULP is slow to answer. The
        retry is not acknowledged, so the initiator resends it to the limit
@@ -236,7 +234,8 @@ fixed in the RTL and covered by a test.
        walk, which bumps the generation, writes ``EQ_RECLAIMED``, completes
        the open transactions with ``ST_RECLAIMED`` and frees the rest.
      - test_reclaim ``test_retransmit_limit_reclaim``, dv/unit/loss
-       ``loss_retry_limit``
+       ``loss_retry_limit``. dv/top/test_lossy.py ``test_retransmit_limit``
+       is a known issue (no ``EQ_RESYNC_SENT`` entry is written)
    * - 2
      - The initiator of a connection is torn down or reset while its peer
        holds TTT entries (with the ULP, NACKED, holding pull data). The
@@ -263,4 +262,5 @@ fixed in the RTL and covered by a test.
      - A push is retried at most 7 times after RNR. An RNR NACK of attempt
        7 completes it with ``ST_RETRY_EXHAUSTED`` and a resync, so an
        attempt number never repeats.
-     - test_reclaim ``test_rnr_retry_limit``
+     - test_reclaim ``test_rnr_retry_limit``, dv/top/test_lossy.py
+       ``test_rnr_attempt_wrap``

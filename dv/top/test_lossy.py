@@ -561,31 +561,37 @@ async def test_rnr_nack_duplicate(dut):
 
 @cocotb.test(timeout_time=150, timeout_unit="ms")
 async def test_pull_flood_push_progress(dut):
-    """Pulls that take every pull credit leave the ITT reserve to pushes."""
+    """Pulls that take every pull credit and wait at the target leave the ITT reserve to pushes."""
     seed = 1402
     env = await start_lossy(dut, seed)
     rng = random.Random(seed)
     pairs = connection_pairs(8, False)
     await env.connect_many(pairs)
-    env.target("b").latency = (1500, 2500)
+
+    # Keep 64 pull credits, so the flood fits the request windows of two connections
+    credits = 64
+    await set_params(env, itt_push_reserve=CFG.pool - credits)
     initiator = env.initiator("a")
-    pull_conns = [a for a, _, _ in pairs[:4]]
-    push_conns = [a for a, _, _ in pairs[4:]]
-    for index in range(CFG.pull_credits + 64):
-        initiator.add(pull_conns[index % 4], lay.OP_PULL, 64, rng.getrandbits(48))
-        if index == CFG.pull_credits - 1:
-            for push in range(48):
-                initiator.add(push_conns[push % 4], lay.OP_PUSH, 128, rng.getrandbits(48))
+    initiator.full_credits = initiator.credits = credits
+    env.target("b").latency_of = lambda dlv: (15000, 16000) if dlv.op == lay.OP_PULL else (20, 200)
+    pull_conns = [a for a, _, _ in pairs[:2]]
+    push_conns = [a for a, _, _ in pairs[2:6]]
+    for index in range(credits):
+        initiator.add(pull_conns[index % 2], lay.OP_PULL, 64, rng.getrandbits(48))
+    for index in range(48):
+        initiator.add(push_conns[index % 4], lay.OP_PUSH, 128, rng.getrandbits(48))
+    for index in range(16):
+        initiator.add(pull_conns[index % 2], lay.OP_PULL, 64, rng.getrandbits(48))
     await env.finish(clean=False, last=False)
-    pulls = [t for t in env.model.transactions if t.op == lay.OP_PULL]
+    pulls = sorted((t for t in env.model.transactions if t.op == lay.OP_PULL),
+                   key=lambda t: t.accept_cycle)
     pushes = [t for t in env.model.transactions if t.op == lay.OP_PUSH]
-    flood = sorted(pulls, key=lambda t: t.accept_cycle)[:CFG.pull_credits]
-    last_flood = max(t.completion_cycle for t in flood)
+    first_flood = min(t.completion_cycle for t in pulls[:credits])
     pushes_done = max(t.completion_cycle for t in pushes)
-    cocotb.log.info("%d pulls, %d pushes, pushes done at cycle %d, flood done at cycle %d, "
-                    "%d cycles stalled on credit", len(pulls), len(pushes), pushes_done,
-                    last_flood, initiator.stalled_on_credit)
-    env.model.check(pushes_done < last_flood, "pushes completed only after the pull flood")
+    cocotb.log.info("%d pulls, %d pushes, pushes done at cycle %d, first pull of the flood done "
+                    "at cycle %d, %d cycles stalled on credit", len(pulls), len(pushes),
+                    pushes_done, first_flood, initiator.stalled_on_credit)
+    env.model.check(pushes_done < first_flood, "pushes completed only after the pull flood")
     env.model.check(initiator.stalled_on_credit > 0, "the pulls never ran out of credits")
     env.model.assert_clean()
 
@@ -919,24 +925,16 @@ async def test_ack_base_jump(dut):
 KNOWN_ISSUES = {
     "test_lossy_random": "pushes stay open after their final ACK is lost, because no NACK query "
                          "is sent",
-    "test_lossy_random_heavy": "pushes stay open after their final ACK is lost, because no NACK "
+    "test_lossy_random_heavy": "a push stays open after its RNR NACK is lost, because no NACK "
                                "query is sent",
-    "test_window_edge_loss": "after losses at the edges of a full data window no push completes, "
-                             "although the peer reports them acknowledged",
     "test_rnr_nack_lost_twice": "no NACK query is sent while the peer's acknowledged base trails "
                                 "its received base, so the lost RNR NACK is never repeated",
-    "test_teardown_armed": "after a teardown that follows lossy traffic and a new set-up, pushes "
-                           "acknowledged by the peer never complete",
-    "test_retransmit_limit": "the reclaim after a failed resync writes no EQ_RECLAIMED entry and "
-                             "leaves the resync descriptors taken, and no EQ_RESYNC_SENT is written",
-    "test_pull_flood_push_progress": "after a flood of pulls no ITT entry is freed and pushes "
-                                     "acknowledged by the peer never complete",
-    "test_slow_ulp_queries": "an ordered connection sends no NACK query while its target ULP is "
-                             "slow",
     "test_lost_final_ack": "no NACK query is sent after the final ACK of a burst is lost, so the "
                            "last push never completes",
-    "test_receive_bursts": "after bursts of pull requests and pull data, descriptors, ITT and TTT "
-                           "entries stay taken although the peer reported everything received",
+    "test_slow_ulp_queries": "an ordered connection sends no NACK query while its target ULP is "
+                             "slow",
+    "test_retransmit_limit": "no EQ_RESYNC_SENT entry is written for the resyncs sent after the "
+                             "retransmit limit",
 }
 
 

@@ -102,6 +102,7 @@ class Target:
         self.rng = rng
         self.readiness = Readiness(rng)
         self.latency = (4, 40)
+        self.latency_of = None
         self.policy = success_policy(rng)
         self.forced_rnr_delay = 1
         self.ready = 0
@@ -169,7 +170,8 @@ class Target:
             self.delivered += 1
             if dlv.retry:
                 self.rnr_pending.get(dlv.conn, set()).discard(dlv.rsn)
-            due = loop.cycle + self.rng.randint(*self.latency)
+            latency = self.latency_of(dlv) if self.latency_of else self.latency
+            due = loop.cycle + self.rng.randint(*latency)
             item = SimpleNamespace(txn=txn, dlv=dlv, due=due)
             if self.model.connection(self.name, dlv.conn).ordered:
                 fifo = self.fifos.setdefault(dlv.conn, deque())

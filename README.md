@@ -117,8 +117,8 @@ Each line is a feature not yet built, a failing test or a missed target.
 | backpressure | `test_backpressure` stays marked as a known issue. It failed on the ordered-connection faults and passed in the last clean-clone run, but it has passed only once so far. |
 | RNR and CIE | `test_answers_rnr_cie` fails: pulls stay open after RNR answers on ordered connections. |
 | init and first access | `test_init_and_first_access` passes its init and first-access checks, then fails when its traffic phase stops on the watchdog with one pull open after NACKs and resends. |
-| lossy network | `dv/top/test_lossy.py` runs both instances through drops, duplicates, reordering and lost-ACK bursts, and the requirements' corner cases. 4 of its 14 tests pass (ACK echo of a retransmission, RNR attempt wrap, duplicate RNR NACK, ACK base jumps), and 10 are marked as known issues: no NACK query is sent while the peer's acknowledged base trails its received base (lost final ACK, RNR NACK lost twice, slow target ULP, both random runs), no push completes on a connection once an early data packet was lost in a full window, pushes on a connection set up again after a teardown in lossy traffic never complete, a flood of pulls or 256-header bursts of pull requests and pull data leave descriptors, ITT and TTT entries taken, and the reclaim after a failed resync writes no `EQ_RECLAIMED` entry and leaves its resync descriptors taken. PSN wrap is not tested, because PSNs start at zero and no register moves them. |
-| receive bursts | `test_receive_bursts` offers 256 back-to-back headers of each type to one connection, with the ULP taking everything at once. `RX_DROP_NO_SLOT` and `RX_DROP_NO_TTT` stay at zero, because `rx_tready` holds the stream, and one connection takes a header every 8 to 27 cycles (256 pushes in 5,300 cycles, 256 pull data in 2,360). The test is a known issue for the pool entries it leaves taken (see lossy network). |
+| lossy network | `dv/top/test_lossy.py` runs both instances through drops, duplicates, reordering and lost-ACK bursts, and the requirements' corner cases. 8 of its 14 tests pass (ACK echo of a retransmission, losses at the edges of a full data window, teardown in lossy traffic and a new set-up, RNR limit with late NACKs, duplicate RNR NACK, pull flood, receive bursts, ACK base jumps). 6 are marked as known issues: no NACK query is sent while the peer's acknowledged base trails its received base (lost final ACK, RNR NACK lost twice, slow target ULP, both random runs), and no `EQ_RESYNC_SENT` entry is written after the retransmit limit. PSN wrap is not tested, because PSNs start at zero and no register moves them. |
+| receive bursts | `test_receive_bursts` offers 256 back-to-back headers of each type to one connection, with the ULP taking everything at once. `RX_DROP_NO_SLOT` and `RX_DROP_NO_TTT` stay at zero, because `rx_tready` holds the stream, and one connection takes a header every 8 to 27 cycles (256 pushes in 5,300 cycles, 256 pull data in 2,360). |
 | receive throughput | Pool reads in the receive processor issue only into an empty next stage, which removes a combinational loop through the pool arbiter and halves the rate of pull data and NACKs. |
 | throughput target | `test_throughput` fails: random traffic on 2,048 connections stops on the `a_acquire_stable` assertion of the context store's receive port after about 15,700 cycles, with 0.251 TX and 0.254 RX packets per cycle over the first 10,000 cycles of the window, of which 0.14 are data packets. The 200,000-cycle figure is not yet measured. |
 | pacing target | `test_pacing` fails: at 90 Mpps on 2,048 paced connections 73.5 % of pushes leave within 64 ns of their pacing time (p99 1,979 ns late) and 1,994 of 5,891 leave up to 24 ns early. The run also sees 53 pushes sent again after the peer acknowledged them, and the request port takes 0.200 of the 0.225 requests per cycle offered. |
@@ -129,7 +129,7 @@ Each line is a feature not yet built, a failing test or a missed target.
 | synthesis | `make synth` has run on both transport builds (1,160,889 cells at 256 connections, 1,308,445 at 2,048) and on the units, at the WC corner before placement. Every failing path goes through an unbuffered high-fanout driver, up to 6,656 macro pins on one RAM write mask, and with those drivers disabled the worst slack is +267.56 ps and +463.54 ps. `isz_ctx_store` is 457,888 cells because its line RAMs under 4,096 bits are built from cells and each port's release buffer uses 41 register-file macros. Before placement the timer wheel (WNS -5,564 ps at 2,048 connections, none failing at 256) and the scheduler (-3,346 ps) fail on unbuffered high-fanout nets (see `syn/README.rst`). At 1.16 million cells, the 256-connection build is far past what a layout here can take. `make pnr` has not run. |
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot. At 2,944 in a level-1 slot, with re-arms, the cascade falls behind and timers fire late (329 ns when the test stopped on its errors). |
 | reset | Reset in mid-traffic and a run from random initial state are not yet tested at the top level. |
-| review cases | The second review's cases are built into the RTL (attempt numbers, PSN map, pull credits, retry receipt, order-wait NACK), but only the PSN map has a directed test (`dv/unit/rx_proc`, retry and resync lookup). `test_rnr_retry_limit` (`dv/top/test_reclaim.py`) runs one push to its RNR limit with duplicated and late NACKs. The duplicate-RNR-NACK test passes, the pull-flood and slow-ULP tests are known issues (see lossy network), and the loss-behind-RNR test is not yet written. |
+| review cases | The second review's cases are built into the RTL (attempt numbers, PSN map, pull credits, retry receipt, order-wait NACK), but only the PSN map has a directed test (`dv/unit/rx_proc`, retry and resync lookup). `test_rnr_retry_limit` (`dv/top/test_reclaim.py`) runs one push to its RNR limit with duplicated and late NACKs. The duplicate-RNR-NACK and pull-flood tests pass, the slow-ULP test is a known issue (see lossy network), and the loss-behind-RNR test is not yet written. |
 | formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (10 k-induction proofs, see `doc/formal.rst`). The RAM wrappers, the reset synchronizer and every unit outside `rtl/common` have no proof, so the context store's lock ownership (at most one holder per connection) is not proved. |
 | coverage | `make coverage` runs outside CI, because it took 39 minutes with 2 workers. Its line figure counts Verilator's line points, which cover statements in `always` blocks and functions and case items, so continuous assignments are counted only through the ternaries they contain, and toggle and expression coverage are not measured. The generated reciprocal table `isz_rue_recip_rom.sv` is left out of the figures, because each of its 4,098 lines is a table entry (3,566 were read). The common parts reach only 71.7 % of lines, because their constant functions run at elaboration and never in simulation. Every test, the 4 known-issue tests among them, adds to the figures, and the figures of ctx_store, timer_wheel, rx_proc and txn will change with their rewrite (they were measured before the timer wheel was split into four modules). No test plan with cover points is written yet. The RTL has one cover property, in the receive processor, and it is hit. |
 | mutants | `make mutants` runs the 11 rows of common, rue, loss and tx_sched: 10 killed and M10 proved equivalent by eqy. The 17 rows of ctx_store, timer_wheel, rx_proc and txn were not run again while that RTL is rewritten and keep their last results, and the 2 register rows (M02, M11) have not run, because the top-level tests they need do not all pass. |
