@@ -48,7 +48,13 @@ Review of the architecture
      - High
      - An init sweep after reset clears every RAM that holds control state,
        and every port stays not ready until it ends.
-     - planned: test_reset_mid_traffic, test_random_initial_state
+     - dv/top/test_regs_reset.py ``test_reset_both_mid_traffic`` (both
+       instances reset with transactions in flight and again during the
+       init sweep) and ``test_reset_peer_mid_traffic`` (one instance reset,
+       the peer's transactions end by retry exhaustion or reclaim). Both
+       then set up the same connections and run traffic to completion with
+       every pool full. A start from other random states
+       (``test_regs_random_start``) is a known issue
    * - 4
      - Pull data is received and completed, every ACK for it is lost, and
        the target resyncs the PSN after the ITT entry was reused. The resync
