@@ -240,8 +240,7 @@ fixed in the RTL and covered by a test.
        walk, which bumps the generation, writes ``EQ_RECLAIMED``, completes
        the open transactions with ``ST_RECLAIMED`` and frees the rest.
      - test_reclaim ``test_retransmit_limit_reclaim``, dv/unit/loss
-       ``loss_retry_limit``. dv/top/test_lossy.py ``test_retransmit_limit``
-       is a known issue (no ``EQ_RESYNC_SENT`` entry is written)
+       ``loss_retry_limit``, dv/top/test_lossy.py ``test_retransmit_limit``
    * - 2
      - The initiator of a connection is torn down or reset while its peer
        holds TTT entries (with the ULP, NACKED, holding pull data). The

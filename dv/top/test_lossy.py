@@ -923,8 +923,6 @@ async def test_ack_base_jump(dut):
 
 # Known issues: these fail on the design as it stands
 KNOWN_ISSUES = {
-    "test_lossy_random": "pushes stay open after their final ACK is lost, because no NACK query "
-                         "is sent",
     "test_lossy_random_heavy": "a push stays open after its RNR NACK is lost, because no NACK "
                                "query is sent",
     "test_rnr_nack_lost_twice": "no NACK query is sent while the peer's acknowledged base trails "
@@ -933,8 +931,6 @@ KNOWN_ISSUES = {
                            "last push never completes",
     "test_slow_ulp_queries": "an ordered connection sends no NACK query while its target ULP is "
                              "slow",
-    "test_retransmit_limit": "no EQ_RESYNC_SENT entry is written for the resyncs sent after the "
-                             "retransmit limit",
 }
 
 
