@@ -117,7 +117,7 @@ Each line is a feature not yet built, a failing test or a missed target.
 | backpressure | `test_backpressure` stays marked as a known issue. It failed on the ordered-connection faults and passed in the last clean-clone run, but it has passed only once so far. |
 | RNR and CIE | `test_answers_rnr_cie` fails: pulls stay open after RNR answers on ordered connections. |
 | init and first access | `test_init_and_first_access` passes its init and first-access checks, then fails when its traffic phase stops on the watchdog with one pull open after NACKs and resends. |
-| lossy network | `dv/top/test_lossy.py` runs both instances through drops, duplicates, reordering and lost-ACK bursts, and the requirements' corner cases. 10 of its 14 tests pass (random traffic with 3 % loss, ACK echo of a retransmission, losses at the edges of a full data window, teardown in lossy traffic and a new set-up, retransmit limit and reclaim, RNR limit with late NACKs, duplicate RNR NACK, pull flood, receive bursts, ACK base jumps). 4 are marked as known issues, because no NACK query is sent while the peer's acknowledged base trails its received base (lost final ACK, RNR NACK lost twice, slow target ULP, random traffic with 8 % loss). The 3 % run passes only because none of its losses needs a query. PSN wrap is not tested, because PSNs start at zero and no register moves them. |
+| lossy network | `dv/top/test_lossy.py` runs both instances through drops, duplicates, reordering and lost-ACK bursts, and the requirements' corner cases. 10 of its 14 tests pass (random traffic with 3 % loss, ACK echo of a retransmission, losses at the edges of a full data window, teardown in lossy traffic and a new set-up, retransmit limit and reclaim, RNR limit with late NACKs, duplicate RNR NACK, pull flood, receive bursts, ACK base jumps). 4 are marked as known issues, because no NACK query is sent while the peer's acknowledged base trails its received base (lost final ACK, RNR NACK lost twice, slow target ULP, random traffic with 8 % loss). The 3 % run passes on its seed, although the same fault can stop it on another draw. PSN wrap is not tested, because PSNs start at zero and no register moves them. |
 | receive bursts | `test_receive_bursts` offers 256 back-to-back headers of each type to one connection, with the ULP taking everything at once. `RX_DROP_NO_SLOT` and `RX_DROP_NO_TTT` stay at zero, because `rx_tready` holds the stream, and one connection takes a header every 8 to 27 cycles (256 pushes in 5,300 cycles, 256 pull data in 2,360). |
 | receive throughput | Pool reads in the receive processor issue only into an empty next stage, which removes a combinational loop through the pool arbiter and halves the rate of pull data and NACKs. |
 | throughput target | `test_throughput` fails: random traffic on 2,048 connections stops on the `a_acquire_stable` assertion of the context store's receive port after about 15,700 cycles, with 0.251 TX and 0.254 RX packets per cycle over the first 10,000 cycles of the window, of which 0.14 are data packets. The 200,000-cycle figure is not yet measured. |
