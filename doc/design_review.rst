@@ -28,8 +28,10 @@ Review of the architecture
        changes on every allocation. An answer whose tag differs is dropped
        and counted.
      - dv/unit/txn ``teardown_walk`` (unit level, late answers dropped by
-       tag). Top level: test_review ``test_teardown_stale_answer`` (known
-       issue)
+       tag). At the top level test_review ``test_teardown_stale_answer``
+       (known issue) and dv/top/test_lossy.py ``test_teardown_armed``
+       (answers after a teardown in lossy traffic are dropped as stale, and
+       the connection carries traffic again after a new set-up)
    * - 2
      - A resync overtakes the ULP's answer to the delayed original. The ULP
        then answers RNR, so the entry is NACKED with no initiator left to
@@ -100,8 +102,8 @@ Review of the architecture
        when a new NACK names it. The retransmit timer is armed for the
        lost-NACK timeout while the peer's acknowledged base trails its
        received base.
-     - test_review ``test_rnr_retry_lost``, test_lossy
-       ``test_rnr_nack_lost_twice``
+     - test_review ``test_rnr_retry_lost``. dv/top/test_lossy.py
+       ``test_rnr_nack_lost_twice`` is a known issue (no NACK query is sent)
    * - 9
      - The window-change path through the rate-update engine and the
        context store, behind the two walks of the same ACK, takes 43 to 53
@@ -172,7 +174,8 @@ needed a fix.
      - Every push copy carries an attempt number that the RNR NACK echoes.
        The initiator ignores a NACK for any attempt but the current one, and
        the target accepts a retry only for the NACKed attempt plus one.
-     - planned: test_rnr_nack_duplicate, make model
+     - dv/top/test_lossy.py ``test_rnr_nack_duplicate`` and
+       ``test_rnr_attempt_wrap``. Planned: make model
    * - 2
      - A retry or resync arrives for a PSN already received, and the target
        has no way to find its TTT entry short of searching a RAM.
@@ -191,7 +194,7 @@ needed a fix.
      - High
      - The ITT pool keeps a reserve for pushes. The ULP holds pull credits
        and gets one back for each pull entry freed.
-     - planned: test_pull_flood_push_progress
+     - dv/top/test_lossy.py ``test_pull_flood_push_progress``
    * - 4
      - The target accepts an RNR retry but its ULP is slow to answer. The
        retry is not acknowledged, so the initiator resends it to the limit
@@ -201,7 +204,10 @@ needed a fix.
      - The target reports each accepted retry in its next ACK, which frees
        the retry's descriptor. Later losses are covered by the NACK query,
        which is answered with ``NK_NONE_PENDING`` while no NACK is pending.
-     - test_review ``test_slow_ulp_rnr_retry`` (known issue)
+     - test_review ``test_slow_ulp_rnr_retry`` (known issue, no NACK query
+       while the ULP holds the retry) and dv/top/test_lossy.py
+       ``test_slow_ulp_queries`` (known issue, no NACK query on an ordered
+       connection)
    * - 5
      - On an ordered connection a packet lost behind an RNR'd request is
        resent, dropped behind the held tail on every copy, and runs out of
@@ -238,7 +244,7 @@ fixed in the RTL and covered by a test.
        walk, which bumps the generation, writes ``EQ_RECLAIMED``, completes
        the open transactions with ``ST_RECLAIMED`` and frees the rest.
      - test_reclaim ``test_retransmit_limit_reclaim``, dv/unit/loss
-       ``loss_retry_limit``
+       ``loss_retry_limit``, dv/top/test_lossy.py ``test_retransmit_limit``
    * - 2
      - The initiator of a connection is torn down or reset while its peer
        holds TTT entries (with the ULP, NACKED, holding pull data). The
@@ -265,4 +271,5 @@ fixed in the RTL and covered by a test.
      - A push is retried at most 7 times after RNR. An RNR NACK of attempt
        7 completes it with ``ST_RETRY_EXHAUSTED`` and a resync, so an
        attempt number never repeats.
-     - test_reclaim ``test_rnr_retry_limit``
+     - test_reclaim ``test_rnr_retry_limit``, dv/top/test_lossy.py
+       ``test_rnr_attempt_wrap``
