@@ -1,6 +1,5 @@
 """Design review cases at the top level"""
 
-import fcntl
 import random
 import sys
 import warnings
@@ -19,7 +18,8 @@ from model import registers as reg  # noqa: E402
 from model.rue_ref import ONE_PACKET  # noqa: E402
 
 from env.environment import Environment  # noqa: E402
-from test_top import CFG, connection_pairs, peer_of, queue_random, top_sources  # noqa: E402
+from env.harness import run_harness  # noqa: E402
+from test_top import CFG, connection_pairs, peer_of, queue_random  # noqa: E402
 
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
 
@@ -412,8 +412,8 @@ async def test_pull_data_resync_after_reuse(dut):
         return sorted((p for a in push_conns for p in sent_on(env, "a", a, lay.PT_PUSH)),
                       key=lambda p: p.sent_ns)
 
-    # ITT entries are handed out in the order they were freed, so the entry comes back after
-    # every other entry has been taken once
+    # Take every other entry once, which brings the entry back when free entries are handed out
+    # in the order they were freed. The reuse is checked below, because no rule gives that order.
     pushed = CFG.pool - 1 - 24
     for index in range(pushed):
         env.initiator("a").add(push_conns[index % len(push_conns)], lay.OP_PUSH, 0,
@@ -752,8 +752,8 @@ async def test_ordered_loss_behind_rnr(dut):
 KNOWN_ISSUES = {
     "test_teardown_stale_answer": "a reused TTT entry comes back with the same allocation tag, so "
                                   "the stale answer is applied to the new owner",
-    "test_descriptor_pool_wait": "after a burst of reordered ACKs, descriptors and TTT entries of "
-                                 "the instance stay allocated at idle",
+    "test_descriptor_pool_wait": "descriptors and TTT entries stay allocated at idle once the "
+                                 "held ACKs are released",
     "test_slow_ulp_rnr_retry": "no NACK query is sent while the acknowledged base trails the "
                                "received base behind a slow ULP",
 }
@@ -780,20 +780,4 @@ REVIEW_TESTS = [known(name) for name in [
 
 @pytest.mark.parametrize("testcase", REVIEW_TESTS)
 def test_review_pair(testcase):
-    from common import runner
-
-    build_name = "top_review"
-    build = runner.BUILD / build_name
-    build.mkdir(parents=True, exist_ok=True)
-    with open(build.parent / f"{build_name}.lock", "w") as lock:
-        # Cases of one build run one at a time, because they share its folder
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        runner.run(
-            "tb_pair",
-            "test_review",
-            top_sources() + [str(HERE / "tb_pair.sv")],
-            build_name,
-            testcase=testcase,
-            test_dir=str(HERE),
-            extra_env={"ISZ_CONNS": "256"},
-        )
+    run_harness("test_review", "tb_pair", "top_review", testcase, 256)
