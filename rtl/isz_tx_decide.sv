@@ -296,8 +296,18 @@ module isz_tx_decide #(
   plan_t      plan;
   t1_t        now_low;
 
+  // Keep the window written at set-up for a connection without a rate result
+  isz_rue_pkg::cc_state_t gnt_cc;
+  cwnd_t                  plan_setup_cwnd;
+
+  assign gnt_cc = isz_rue_pkg::cc_state_t'(gnt_ctx.cc.state);
+
   always_ff @(posedge clk) begin
-    if (gnt_valid) plan_ctx <= taken_ctx;
+    if (gnt_valid) begin
+      plan_ctx        <= taken_ctx;
+      plan_setup_cwnd <= gnt_cc.fabric_cwnd < gnt_cc.endpoint_cwnd ? gnt_cc.fabric_cwnd :
+                                                                      gnt_cc.endpoint_cwnd;
+    end
   end
 
   assign now_low = now[T1_W-1:0];
@@ -310,8 +320,9 @@ module isz_tx_decide #(
   logic                  rate_current;
   logic                  pace_current;
   t1_t                   pace_ahead;
-  logic [CWND_INT_W-1:0] cwnd_packets;
-  logic [CWND_INT_W-1:0] cwnd_limit;
+  cwnd_t                 cwnd;
+  logic [  CWND_INT_W:0] cwnd_packets;
+  logic [  CWND_INT_W:0] cwnd_limit;
   logic [     PSN_W+1:0] cwnd_room;
   logic                  data_open;
   logic                  request_open;
@@ -330,12 +341,15 @@ module isz_tx_decide #(
   assign pace_current = plan_pace.gen == plan_ctx.ctl.gen && pace_ahead != '0 &&
                         pace_ahead[T1_W-1:PACE_AHEAD_W] == '0;
 
-  // Until a result arrives the connection has no cwnd limit and no pacing
-  assign cwnd_packets = plan_rate.cwnd[CWND_W-1:CWND_FRAC_W];
-  assign cwnd_limit = cwnd_packets == '0 ? CWND_INT_W'(1) : cwnd_packets;
+  // Until a result arrives the window written at set-up holds the connection
+  // and it is not paced. A part packet of window allows a whole packet.
+  assign cwnd = rate_current ? plan_rate.cwnd : plan_setup_cwnd;
+  assign cwnd_packets = (CWND_INT_W + 1)'(cwnd[CWND_W-1:CWND_FRAC_W]) +
+                        (CWND_INT_W + 1)'(cwnd[CWND_FRAC_W-1:0] != '0);
+  assign cwnd_limit = cwnd_packets == '0 ? (CWND_INT_W + 1)'(1) : cwnd_packets;
   assign cwnd_room    = (PSN_W + 2)'(plan_ctx.unreported) - (PSN_W + 2)'(plan_ctx.reported) -
                         (PSN_W + 2)'(cwnd_limit);
-  assign cwnd_open = !rate_current || plan_rate.paced || cwnd_room[PSN_W+1];
+  assign cwnd_open = (rate_current && plan_rate.paced) || cwnd_room[PSN_W+1];
 
   assign data_open = plan_ctx.data_used < DATA_LIMIT;
   assign request_open = plan_ctx.request_used < REQUEST_LIMIT;

@@ -32,6 +32,17 @@ def t1_before_eq(a, b):
     return ((b - a) % T1_MOD) < (1 << 31)
 
 
+def cc_state(cwnd, fabric_cwnd=None):
+    """Congestion state as a set-up command writes it."""
+    fabric = cwnd if fabric_cwnd is None else fabric_cwnd
+    return fabric << 104 | cwnd << 80
+
+
+def setup_cwnd(ctx):
+    state = ctx["cc"]["state"]
+    return min(state >> 104 & 0xFFFFFF, state >> 80 & 0xFFFFFF)
+
+
 def log(message):
     cocotb.log.info(message)
 
@@ -109,13 +120,18 @@ class Model:
         return (ctx["snd"]["next_req_psn"] - ctx["peer"]["req_base"]) % PSN_MOD < 32
 
     def cwnd_open(self, conn):
-        rate = self.rate[conn]
-        if rate is None or rate["gen"] != self.ctx[conn]["ctl"]["gen"] or rate["paced"]:
-            return True
         ctx = self.ctx[conn]
+        rate = self.rate[conn]
+        if rate is not None and rate["gen"] == ctx["ctl"]["gen"]:
+            if rate["paced"]:
+                return True
+            cwnd = rate["cwnd"]
+        else:
+            # Until the first result, the window written at set-up
+            cwnd = setup_cwnd(ctx)
         in_flight = ((ctx["snd"]["next_psn"] - ctx["peer"]["rcv_base"]) % PSN_MOD
                      - bin(ctx["peer"]["rcv_bitmap"]).count("1"))
-        return in_flight < max(1, rate["cwnd"] // CWND_ONE)
+        return in_flight < max(1, -(-cwnd // CWND_ONE))
 
     def candidate(self, conn):
         if self.pull_q[conn] and self.request_open(conn):
@@ -470,6 +486,7 @@ class Bench:
     def active_ctx(self, conn, next_psn=None, next_req_psn=None):
         ctx = CTX.blank()
         ctx["ctl"].update(state=CONN_ACTIVE, peer_conn=0x4000 + conn, gen=1)
+        ctx["cc"]["state"] = cc_state(128 * CWND_ONE)
         psn = self.rng.randrange(PSN_MOD) if next_psn is None else next_psn
         req = self.rng.randrange(PSN_MOD) if next_req_psn is None else next_req_psn
         ctx["snd"].update(next_psn=psn, next_req_psn=req)
@@ -1171,6 +1188,53 @@ async def rate_and_pacing(dut):
                        f"{churn[conn]} cycles into its event")
     bench.check_final(blocked={limited: 1, free: 0, paced: 0, stale: 0})
     bench.finish("rate_and_pacing")
+
+
+@cocotb.test()
+async def setup_window(dut):
+    """Before its first result a connection is held by the window written at set-up."""
+    bench = Bench(dut, seed=414)
+    await bench.start()
+    await bench.wait_init()
+    rng = bench.rng
+    four, part, tiny, mixed, rated = 2, 9, 16, 23, 30
+    setups = {four: cc_state(4 * CWND_ONE), part: cc_state(5 * CWND_ONE // 2),
+              tiny: cc_state(CWND_ONE // 4), mixed: cc_state(6 * CWND_ONE, 3 * CWND_ONE),
+              rated: cc_state(CWND_ONE // 4)}
+    for conn, state in setups.items():
+        ctx = bench.active_ctx(conn)
+        ctx["cc"]["state"] = state
+        pushes = bench.queue_itt(conn, ctx, OP_PUSH, 10, rng.randrange(PSN_MOD))
+        ctx["txn"]["push_q"] = bench.as_list(pushes)
+        bench.add_conn(conn, ctx)
+        bench.model.push_q[conn] = list(pushes)
+
+    # A result of this generation replaces the set-up window
+    bench.result(rated, 1, 3 * CWND_ONE // 2, 0, 0)
+    bench.model.rate[rated] = {"gen": 1, "cwnd": 3 * CWND_ONE // 2, "paced": 0}
+    await bench.run(20)
+    for conn in setups:
+        bench.wake(conn, 0)
+    log("pushes queued under set-up windows of 4, 2.5, 0.25 and 3 packets")
+    await bench.settle(quiet=1000)
+    checks = {four: 4, part: 3, tiny: 1, mixed: 3, rated: 2}
+    for conn, want in checks.items():
+        if bench.model.data_packets[conn] != want:
+            bench.fail(f"conn {conn} sent {bench.model.data_packets[conn]} with nothing "
+                       f"acknowledged, expected {want}")
+
+    # The first result opens the window and wakes the connection
+    for conn in (four, part, tiny):
+        bench.result(conn, 1, 20 * CWND_ONE, 0, 0)
+        bench.model.rate[conn] = {"gen": 1, "cwnd": 20 * CWND_ONE, "paced": 0}
+    log("first results raise the windows to 20 packets")
+    await bench.settle(quiet=1000)
+    for conn in (four, part, tiny):
+        if bench.model.data_packets[conn] != 10:
+            bench.fail(f"conn {conn} sent {bench.model.data_packets[conn]} of 10 after its "
+                       "first result")
+    bench.check_final(blocked={mixed: 1, rated: 1})
+    bench.finish("setup_window")
 
 
 @cocotb.test()
