@@ -816,8 +816,11 @@ module isz_rx_proc #(
   rx_need_t take;
   rx_need_t give;
 
+  // Return the reservations in the cycle the outputs are pushed. Returning them
+  // at the release would count a pushed entry twice while pool writes hold
+  // stage D, and the intake would withdraw an acquire or drop a header.
   assign take = reserve_valid ? reserve : '0;
-  assign give = d_done ? d_need : '0;
+  assign give = d_out ? d_need : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -851,6 +854,12 @@ module isz_rx_proc #(
   end
 
 `ifndef SYNTHESIS
+  a_acquire_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_valid && !acq_ready |=> acq_valid && $stable(
+      acq_conn
+  ));
+
   a_grant_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) gnt_valid |-> !slot_full[grant_ptr]);
 
