@@ -297,7 +297,10 @@ module isz_tx_decide #(
   t1_t        now_low;
 
   // Keep the window written at set-up for a connection without a rate result
+  // Only the two windows of the state are read
+  // verilator lint_off UNUSEDSIGNAL
   isz_rue_pkg::cc_state_t gnt_cc;
+  // verilator lint_on UNUSEDSIGNAL
   cwnd_t                  plan_setup_cwnd;
 
   assign gnt_cc = isz_rue_pkg::cc_state_t'(gnt_ctx.cc.state);
