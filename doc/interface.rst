@@ -824,6 +824,26 @@ Between connections the order is free. A full request window does not hold up
 push or pull data, because they use the other window. No data packet leaves
 before the connection's pacing time.
 
+Until its first rate result after set-up, a connection is held by the window
+written with ``CMD_CWND`` and is not paced. A window below one packet then
+allows one packet in flight.
+
+A connection whose latest rate result has ``paced`` set sends one data packet
+per pacing interval and is not held by its congestion window. Its first data
+packet after it becomes paced may leave at once. Every later one has a pacing
+time of one interval after the connection's previous paced data packet went on
+the transmit stream, which is the first cycle in which that packet's header was
+offered on ``tx_tdata``. The interval is the one in force when the previous
+packet was sent. A packet that leaves late moves the next pacing time with it,
+so two paced packets of a connection are never less than an interval apart.
+
+Pacing times are kept to the nanosecond. The calendar's 32 ns slots only set
+when the block looks at the connection again, and the header then waits in the
+block until its pacing time, so slot rounding never makes a packet early. An
+interval longer than the calendar's horizon of 1,024 slots (32.768 µs) is kept
+in full, up to the 24-bit limit of about 16.8 ms. The connection waits in the
+farthest slot and is checked again until its time comes.
+
 Receiving
 ~~~~~~~~~
 

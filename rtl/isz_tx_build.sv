@@ -148,6 +148,7 @@ module isz_tx_build #(
     logic                   two_beats;
     logic                   paced;
     t1_t                    release_time;
+    pace_t                  interval;
     beat_t                  beat0;
     beat_t                  beat1;
     logic [63:0]            user;
@@ -348,6 +349,7 @@ module isz_tx_build #(
     d.rcv          = ctx.rcv;
     d.paced        = plan.paced;
     d.release_time = plan.release_time;
+    d.interval     = plan.interval;
     d.deadline_low = {1'b0, now_low} + (T1_W + 1)'(params.rto_min_ns);
     d.now_high     = now[TIME_W-1:T1_W];
     ack_more       = 1'b0;
@@ -640,6 +642,8 @@ module isz_tx_build #(
   assign paced_beat.data = w.beat0;
   assign paced_beat.user = w.user;
   assign paced_beat.due = w.release_time;
+  assign paced_beat.conn = w_conn;
+  assign paced_beat.interval = w.interval;
 
   // Return unused reservations with the release
   assign settle_valid = finish_fire;

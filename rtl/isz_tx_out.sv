@@ -27,7 +27,12 @@ module isz_tx_out (
     input  logic                          tx_tready,
     output logic                  [255:0] tx_tdata,
     output logic                          tx_tlast,
-    output logic                  [ 63:0] tx_tuser
+    output logic                  [ 63:0] tx_tuser,
+    output logic                          depart_valid,
+    output isz_pkg::conn_t                depart_conn,
+    output isz_pkg::t1_t                  depart_earliest,
+    output isz_pkg::conn_t                gap_conn,
+    input  isz_tx_pkg::depart_t           gap
 );
 
   import isz_pkg::*;
@@ -139,6 +144,50 @@ module isz_tx_out (
                             release_used + COUNT_W'(1) <= COUNT_W'(RELEASE_DEPTH) &&
                             arm_used + COUNT_W'(1) <= COUNT_W'(ARM_DEPTH);
 
+  // Hold each paced header until one interval after the connection's
+  // previous paced header went on the stream, which is the cycle after its
+  // pop. The gap entry read for the head arrives a cycle later, so a new head
+  // waits one cycle. An entry further ahead than PACE_AHEAD_W bits is left
+  // over from long ago and is ignored.
+  logic    depart_pending;
+  conn_t   depart_pending_conn;
+  pace_t   depart_pending_interval;
+  logic    release_checked;
+  logic    gap_bypass;
+  t1_t     gap_bypass_earliest;
+  depart_t gap_now;
+  t1_t     gap_ahead;
+  logic    gap_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      depart_pending  <= 1'b0;
+      release_checked <= 1'b0;
+      gap_bypass      <= 1'b0;
+    end else begin
+      depart_pending  <= release_pop;
+      release_checked <= release_head_valid && !release_pop;
+      gap_bypass      <= depart_valid && depart_conn == gap_conn;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_pop) begin
+      depart_pending_conn     <= release_head.conn;
+      depart_pending_interval <= release_head.interval;
+    end
+    gap_bypass_earliest <= depart_earliest;
+  end
+
+  assign depart_valid    = depart_pending;
+  assign depart_conn     = depart_pending_conn;
+  assign depart_earliest = now[T1_W-1:0] + t1_t'(depart_pending_interval);
+  assign gap_conn        = release_head.conn;
+  assign gap_now         = gap_bypass ? depart_t'{valid: 1'b1, earliest: gap_bypass_earliest} : gap;
+  assign gap_ahead       = gap_now.earliest - now[T1_W-1:0];
+  assign gap_open        = !gap_now.valid || gap_ahead == '0 ||
+                           gap_ahead[T1_W-1:PACE_AHEAD_W] != '0;
+
   // Pick due paced headers first, never inside a two-beat packet
   logic     in_packet;
   logic     release_due;
@@ -148,7 +197,11 @@ module isz_tx_out (
   tx_beat_t out_beat;
   tx_beat_t stream_beat;
 
-  assign release_due = release_head_valid && t1_before_eq(release_head.due, now[T1_W-1:0]);
+  // Take a paced header only when it goes on the stream in the next cycle,
+  // because its departure is counted from the pop.
+  assign release_due = release_head_valid && release_checked && gap_open &&
+                       (!tx_tvalid || tx_tready) &&
+                       t1_before_eq(release_head.due, now[T1_W-1:0]);
   assign pick_release = !in_packet && release_due;
   assign out_valid = pick_release || direct_head_valid;
   assign out_beat = pick_release ?

@@ -127,6 +127,14 @@ package isz_tx_pkg;
     beat_t       data;
     logic [63:0] user;
     t1_t         due;
+    conn_t       conn;
+    pace_t       interval;
   } tx_paced_t;
+
+  // Earliest time of a connection's next paced header, set as one leaves
+  typedef struct packed {
+    logic valid;
+    t1_t  earliest;
+  } depart_t;
 
 endpackage

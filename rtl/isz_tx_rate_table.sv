@@ -20,6 +20,11 @@ module isz_tx_rate_table #(
     input  isz_tx_pkg::pace_next_t   pace_write,
     input  logic                     mark_valid,
     input  isz_pkg::conn_t           mark_conn,
+    input  logic                     depart_valid,
+    input  isz_pkg::conn_t           depart_conn,
+    input  isz_pkg::t1_t             depart_earliest,
+    input  isz_pkg::conn_t           gap_conn,
+    output isz_tx_pkg::depart_t      gap,
     output logic                     wake_valid,
     input  logic                     wake_ready,
     output isz_pkg::conn_t           wake_conn
@@ -69,6 +74,21 @@ module isz_tx_rate_table #(
       .we   (!rate_init_done || pace_write_valid),
       .waddr(rate_init_done ? pace_write_conn[ADDR_W-1:0] : sweep_addr[ADDR_W-1:0]),
       .wdata(rate_init_done ? pace_write : '0)
+  );
+
+  // Earliest next departures, written as paced headers leave and read for
+  // the head of the release buffer
+  isz_ram_1r1w #(
+      .DEPTH(CONNS),
+      .WIDTH($bits(depart_t))
+  ) u_depart (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(gap_conn[ADDR_W-1:0]),
+      .rdata(gap),
+      .we   (!rate_init_done || depart_valid),
+      .waddr(rate_init_done ? depart_conn[ADDR_W-1:0] : sweep_addr[ADDR_W-1:0]),
+      .wdata(rate_init_done ? depart_t'{valid: 1'b1, earliest: depart_earliest} : '0)
   );
 
   // Bypass a result written in the cycle of the read
@@ -130,6 +150,9 @@ module isz_tx_rate_table #(
 `ifndef SYNTHESIS
   a_no_result_during_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> rate_init_done);
+
+  a_no_depart_during_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) depart_valid |-> rate_init_done);
 
   a_no_pace_write_during_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) pace_write_valid |-> rate_init_done);

@@ -261,6 +261,11 @@ module isz_tx_sched #(
   pace_next_t pace_write;
   logic       mark_valid;
   conn_t      mark_conn;
+  logic       depart_valid;
+  conn_t      depart_conn;
+  t1_t        depart_earliest;
+  conn_t      gap_conn;
+  depart_t    gap;
 
   isz_tx_rate_table #(
       .CFG(CFG)
@@ -279,6 +284,11 @@ module isz_tx_sched #(
       .pace_write      (pace_write),
       .mark_valid      (mark_valid),
       .mark_conn       (mark_conn),
+      .depart_valid    (depart_valid),
+      .depart_conn     (depart_conn),
+      .depart_earliest (depart_earliest),
+      .gap_conn        (gap_conn),
+      .gap             (gap),
       .wake_valid      (rate_wake_valid),
       .wake_ready      (data_wake_ready),
       .wake_conn       (rate_wake_conn)
@@ -493,7 +503,12 @@ module isz_tx_sched #(
       .tx_tready       (tx_tready),
       .tx_tdata        (tx_tdata),
       .tx_tlast        (tx_tlast),
-      .tx_tuser        (tx_tuser)
+      .tx_tuser        (tx_tuser),
+      .depart_valid    (depart_valid),
+      .depart_conn     (depart_conn),
+      .depart_earliest (depart_earliest),
+      .gap_conn        (gap_conn),
+      .gap             (gap)
   );
 
 `ifndef SYNTHESIS

@@ -436,8 +436,7 @@ async def test_pacing(dut):
 
     # Measure each gap whose first packet left after the interval was known and whose
     # second packet was waiting in the block by its pacing time. A packet's pacing time is
-    # taken as the connection's previous departure plus its interval, because the
-    # specification names no other reference.
+    # the connection's previous departure plus its interval, as the specification gives it.
     late_port = []
     late_t1 = []
     worst_gaps = []

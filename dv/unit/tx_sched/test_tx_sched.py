@@ -26,6 +26,7 @@ RTO_MIN_NS = 5000
 PSN_MOD = 1 << 24
 T1_MOD = 1 << 32
 MAX_HELD = 4
+PACE_W = 24
 
 
 def t1_before_eq(a, b):
@@ -98,6 +99,7 @@ class Model:
         self.ack_packets = {}
         self.counts = {CNT_TX_PACKETS: 0, CNT_RETRANSMIT: 0, CNT_NACK_SENT: 0, CNT_RESYNC_SENT: 0}
         self.sent_times = {}
+        self.offer_times = {}
 
     def add_conn(self, conn, ctx):
         self.ctx[conn] = copy.deepcopy(ctx)
@@ -109,6 +111,7 @@ class Model:
         self.data_packets.setdefault(conn, 0)
         self.ack_packets.setdefault(conn, 0)
         self.sent_times.setdefault(conn, [])
+        self.offer_times.setdefault(conn, [])
 
     # Window and rate state
     def data_open(self, conn):
@@ -220,6 +223,7 @@ class Model:
             self.arms[conn] += 1
             snd["retx_timer_armed"] = 1
         self.sent_times[conn].append(self.bench.now)
+        self.offer_times[conn].append(self.bench.header_offered)
 
     def on_data_packet(self, conn, packet, header):
         now_low = packet["time"] % T1_MOD
@@ -438,6 +442,8 @@ class Bench:
         self.on_grant = {}
         self.paced_due = deque()
         self.paced_late = []
+        self.offered_at = None
+        self.header_offered = None
         self.hold_cycles = []
 
     def fail(self, message):
@@ -731,17 +737,24 @@ class Bench:
         # Pacing times of headers entering the release buffer, for the lateness figure
         out = dut.u_dut.u_out
         if int(out.paced_valid.value):
-            self.paced_due.append(int(out.paced_beat.value) & (T1_MOD - 1))
+            self.paced_due.append(int(out.paced_beat.value) >> (PACE_W + CONN_W) & (T1_MOD - 1))
         if int(out.release_pop.value) and int(out.out_ready.value):
             due = self.paced_due.popleft()
             self.paced_late.append((due, self.now))
 
+        # Time each beat was first offered, the reference of the pacing gaps
+        if int(dut.tx_tvalid.value) and self.offered_at is None:
+            self.offered_at = self.now
         if int(dut.tx_tvalid.value) and int(dut.tx_tready.value):
+            if not self.beats:
+                self.header_offered = self.offered_at
+            self.offered_at = None
             self.beats.append(int(dut.tx_tdata.value))
             self.last_activity = self.cycle
             if int(dut.tx_tlast.value):
                 packet = {"beats": self.beats, "user": int(dut.tx_tuser.value),
-                          "time": self.now, "cycle": self.cycle}
+                          "time": self.now, "cycle": self.cycle,
+                          "offered": self.header_offered}
                 self.beats = []
                 self.packets.append(packet)
                 self.model.on_packet(packet)
@@ -1235,6 +1248,50 @@ async def setup_window(dut):
                        "first result")
     bench.check_final(blocked={mixed: 1, rated: 1})
     bench.finish("setup_window")
+
+
+@cocotb.test()
+async def paced_gaps(dut):
+    """Paced headers leave an interval after the previous one left, whatever held it up."""
+    bench = Bench(dut, seed=424)
+    bench.tx_ready_rate = 0.6
+    await bench.start()
+    await bench.wait_init()
+    rng = bench.rng
+    intervals = {3: 90, 12: 150, 21: 333, 38: 64}
+    busy = [5, 14, 27, 44, 51, 60]
+    for conn in list(intervals) + busy:
+        ctx = bench.active_ctx(conn)
+        pushes = bench.queue_itt(conn, ctx, OP_PUSH, 20, rng.randrange(PSN_MOD))
+        ctx["txn"]["push_q"] = bench.as_list(pushes)
+        bench.add_conn(conn, ctx)
+        bench.model.push_q[conn] = list(pushes)
+    for conn, interval in intervals.items():
+        bench.result(conn, 1, CWND_ONE // 2, interval, 1)
+        bench.model.rate[conn] = {"gen": 1, "cwnd": CWND_ONE // 2, "paced": 1}
+    await bench.run(20)
+
+    # Keep the stream busy with unpaced pushes and two-beat ACKs
+    for conn in busy:
+        bench.modify(conn, lambda ctx: ctx["rcv"].update(ack_owed=1), wake_ack=True)
+    for conn in list(intervals) + busy:
+        bench.wake(conn, 0)
+    log("paced connections at 64 to 333 ns share a stalling stream with unpaced pushes")
+    await bench.settle(quiet=2000)
+    worst = {}
+    for conn, interval in intervals.items():
+        times = bench.model.offer_times[conn]
+        if len(times) != 20:
+            bench.fail(f"conn {conn} sent {len(times)} of 20")
+        gaps = [after - before - interval for before, after in zip(times, times[1:])]
+        worst[conn] = (min(gaps), max(gaps)) if gaps else None
+        for index, gap in enumerate(gaps):
+            if gap < 0:
+                bench.fail(f"conn {conn}: packet {index + 1} offered {-gap} ns less than "
+                           f"{interval} ns after the previous one")
+    log(f"gap less interval at the port, ns, min and max per connection: {worst}")
+    bench.check_final()
+    bench.finish("paced_gaps")
 
 
 @cocotb.test()
