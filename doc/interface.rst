@@ -615,7 +615,8 @@ unknown or whose beat count does not match its type.
    * - ``t1``
      - [151:120]
      - 32
-     - Send time, low 32 bits of ``now_ns`` when this copy was sent
+     - Send time, low 32 bits of ``now_ns`` when this copy was sent, or its
+       pacing time for a paced packet
    * - ``length``
      - [119:104]
      - 16

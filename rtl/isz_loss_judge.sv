@@ -48,6 +48,7 @@ module isz_loss_judge (
 
   assign before_rack = desc.dyn.send_t1 != rack_t1 && t1_before_eq(desc.dyn.send_t1, rack_t1);
   assign rack_expired = t1_before_eq(desc.dyn.send_t1, rack_limit);
-  assign age = now_t1 - desc.dyn.send_t1;
+  // A paced packet's T1 can lie a little ahead of now
+  assign age = t1_before_eq(desc.dyn.send_t1, now_t1) ? now_t1 - desc.dyn.send_t1 : '0;
 
 endmodule

@@ -291,11 +291,17 @@ module isz_tx_build #(
     end
   end
 
+  // Stamp a paced packet with its pacing time, which can be up to the pacing
+  // lead ahead of now, so its T1 follows the departures and not the decisions
+  t1_t send_t1;
+
+  assign send_t1 = plan.paced ? plan.release_time : now_low;
+
   // New descriptor of a first send, an RNR retry or a resync
   always_comb begin
     new_entry             = '0;
     new_entry.st.conn     = req.conn;
-    new_entry.dyn.send_t1 = now_low;
+    new_entry.dyn.send_t1 = send_t1;
     if (plan.data_path == DATA_PULL_DATA) begin
       new_entry.st.ptype   = PT_PULL_DATA;
       new_entry.st.psn     = ctx.snd.next_psn;
@@ -335,7 +341,7 @@ module isz_tx_build #(
 
   always_comb begin
     moved             = build_desc;
-    moved.dyn.send_t1 = now_low;
+    moved.dyn.send_t1 = send_t1;
     moved.dyn.on_retx = 1'b0;
     moved.next        = '0;
   end

@@ -100,6 +100,7 @@ class Model:
         self.counts = {CNT_TX_PACKETS: 0, CNT_RETRANSMIT: 0, CNT_NACK_SENT: 0, CNT_RESYNC_SENT: 0}
         self.sent_times = {}
         self.offer_times = {}
+        self.t1_times = {}
 
     def add_conn(self, conn, ctx):
         self.ctx[conn] = copy.deepcopy(ctx)
@@ -224,6 +225,7 @@ class Model:
             snd["retx_timer_armed"] = 1
         self.sent_times[conn].append(self.bench.now)
         self.offer_times[conn].append(self.bench.header_offered)
+        self.t1_times.setdefault(conn, []).append(t1)
 
     def on_data_packet(self, conn, packet, header):
         now_low = packet["time"] % T1_MOD
@@ -1289,6 +1291,11 @@ async def paced_gaps(dut):
             if gap < 0:
                 bench.fail(f"conn {conn}: packet {index + 1} offered {-gap} ns less than "
                            f"{interval} ns after the previous one")
+        stamps = bench.model.t1_times.get(conn, [])
+        for index, (before, after) in enumerate(zip(stamps, stamps[1:])):
+            if (after - before) % T1_MOD < interval:
+                bench.fail(f"conn {conn}: packet {index + 1} has a T1 {(after - before) % T1_MOD} "
+                           f"ns after the previous one, below {interval} ns")
     log(f"gap less interval at the port, ns, min and max per connection: {worst}")
     bench.check_final()
     bench.finish("paced_gaps")
