@@ -29,6 +29,7 @@ class LossHarness:
         self.rng = random.Random(seed)
         self.backpressure = backpressure
         self.cycle = 0
+        self.start_ns = START_NS
         self.ctx = {c: 0 for c in range(conns)}
         self.locked = set()
         self.acquires = deque()
@@ -75,7 +76,7 @@ class LossHarness:
         cocotb.start_soon(self.loop())
 
     def now(self):
-        return int(self.cycle * CYCLE_NS) + START_NS
+        return int(self.cycle * CYCLE_NS) + self.start_ns
 
     def set_ctx(self, conn, **segments):
         ctx = T["ctx_t"].unpack(self.ctx[conn])
@@ -381,6 +382,26 @@ async def loss_rto_and_probe(dut):
     tb.fire(3)
     await tb.settle()
     assert tb.counts[E["CNT_STALE_TIMER"]] == 1
+
+
+@cocotb.test()
+async def loss_no_rack_sample(dut):
+    """Before the first RTT sample a fire moves only the oldest packet, also when every T1
+    lies before zero in serial order."""
+    tb = LossHarness(dut, seed=9)
+    tb.start_ns = (3 << 32) - 200_000
+    await tb.start()
+    t1 = (tb.now() - 3000) & 0xFFFFFFFF
+    active(tb, 1, retx_timer_armed=1)
+    idxs = tb.send_list(1, [dict(st=dict(psn=0), dyn=dict(send_t1=t1)),
+                            dict(st=dict(psn=1), dyn=dict(send_t1=t1 + 10))])
+    tb.fire(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    cocotb.log.info("retransmit list %s, send order %s", ctx["snd"]["retx"],
+                    list_order(tb, ctx["snd"]["send_order"]))
+    assert ctx["snd"]["retx"] == dict(head=idxs[0], tail=idxs[0], valid=1)
+    assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[1]]
 
 
 @cocotb.test()
