@@ -43,6 +43,9 @@ module isz_tx_build #(
     output logic                   [                     1:0] settle_direct,
     output logic                                              settle_release,
     output logic                                              settle_arm,
+    output logic                                              pace_write_valid,
+    output isz_pkg::conn_t                                    pace_write_conn,
+    output isz_tx_pkg::pace_next_t                            pace_write,
     output logic                                              rel_valid,
     output isz_pkg::conn_t                                    rel_conn,
     output isz_pkg::seg_mask_t                                rel_mask,
@@ -146,7 +149,6 @@ module isz_tx_build #(
     logic                   paced;
     t1_t                    release_time;
     pace_t                  interval;
-    gen_t                   gen;
     beat_t                  beat0;
     beat_t                  beat1;
     logic [63:0]            user;
@@ -354,7 +356,6 @@ module isz_tx_build #(
     d.paced        = plan.paced;
     d.release_time = plan.release_time;
     d.interval     = plan.interval;
-    d.gen          = ctx.ctl.gen;
     d.deadline_low = {1'b0, now_low} + (T1_W + 1)'(params.rto_min_ns);
     d.now_high     = now[TIME_W-1:T1_W];
     ack_more       = 1'b0;
@@ -648,7 +649,6 @@ module isz_tx_build #(
   assign paced_beat.user = w.user;
   assign paced_beat.due = w.release_time;
   assign paced_beat.conn = w_conn;
-  assign paced_beat.gen = w.gen;
   assign paced_beat.interval = w.interval;
 
   // Return unused reservations with the release
@@ -658,6 +658,11 @@ module isz_tx_build #(
   assign settle_release = !w_ack && !(w.send && w.paced);
   assign settle_arm = !w_ack && !w.arm;
 
+  // Store the next pacing time
+  assign pace_write_valid = build_take && !req.ack && d.send && plan.paced;
+  assign pace_write_conn = req.conn;
+  assign pace_write.gen = ctx.ctl.gen;
+  assign pace_write.due = d.due;
 
   // Release and finish
   assign finish_valid = committed;

@@ -30,7 +30,6 @@ module isz_tx_out (
     output logic                  [ 63:0] tx_tuser,
     output logic                          depart_valid,
     output isz_pkg::conn_t                depart_conn,
-    output isz_pkg::gen_t                 depart_gen,
     output isz_pkg::t1_t                  depart_earliest,
     output isz_pkg::conn_t                gap_conn,
     input  isz_tx_pkg::depart_t           gap
@@ -152,7 +151,6 @@ module isz_tx_out (
   // over from long ago and is ignored.
   logic    depart_pending;
   conn_t   depart_pending_conn;
-  gen_t    depart_pending_gen;
   pace_t   depart_pending_interval;
   logic    release_checked;
   logic    gap_bypass;
@@ -176,7 +174,6 @@ module isz_tx_out (
   always_ff @(posedge clk) begin
     if (release_pop) begin
       depart_pending_conn     <= release_head.conn;
-      depart_pending_gen      <= release_head.gen;
       depart_pending_interval <= release_head.interval;
     end
     gap_bypass_earliest <= depart_earliest;
@@ -184,7 +181,6 @@ module isz_tx_out (
 
   assign depart_valid    = depart_pending;
   assign depart_conn     = depart_pending_conn;
-  assign depart_gen      = depart_pending_gen;
   assign depart_earliest = now[T1_W-1:0] + t1_t'(depart_pending_interval);
   assign gap_conn        = release_head.conn;
   assign gap_now         = gap_bypass ? depart_t'{valid: 1'b1, earliest: gap_bypass_earliest} : gap;

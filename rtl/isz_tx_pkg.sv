@@ -41,7 +41,7 @@ package isz_tx_pkg;
     pace_t interval;
   } rate_t;
 
-  // Next pacing time, written as paced headers leave
+  // Next pacing time, written only by transmit events
   typedef struct packed {
     gen_t gen;
     t1_t  due;
@@ -128,7 +128,6 @@ package isz_tx_pkg;
     logic [63:0] user;
     t1_t         due;
     conn_t       conn;
-    gen_t        gen;
     pace_t       interval;
   } tx_paced_t;
 

@@ -15,11 +15,13 @@ module isz_tx_rate_table #(
     input  isz_pkg::conn_t           read_conn,
     output isz_tx_pkg::rate_t        read_rate,
     output isz_tx_pkg::pace_next_t   read_pace,
+    input  logic                     pace_write_valid,
+    input  isz_pkg::conn_t           pace_write_conn,
+    input  isz_tx_pkg::pace_next_t   pace_write,
     input  logic                     mark_valid,
     input  isz_pkg::conn_t           mark_conn,
     input  logic                     depart_valid,
     input  isz_pkg::conn_t           depart_conn,
-    input  isz_pkg::gen_t            depart_gen,
     input  isz_pkg::t1_t             depart_earliest,
     input  isz_pkg::conn_t           gap_conn,
     output isz_tx_pkg::depart_t      gap,
@@ -60,7 +62,7 @@ module isz_tx_rate_table #(
       .wdata(rate_init_done ? res.rate : '0)
   );
 
-  // Next pacing times, written as paced headers leave
+  // Next pacing times, written by transmit events only
   isz_ram_1r1w #(
       .DEPTH(CONNS),
       .WIDTH($bits(pace_next_t))
@@ -69,9 +71,9 @@ module isz_tx_rate_table #(
       .re   (read_valid),
       .raddr(read_conn[ADDR_W-1:0]),
       .rdata(read_pace),
-      .we   (!rate_init_done || depart_valid),
-      .waddr(rate_init_done ? depart_conn[ADDR_W-1:0] : sweep_addr[ADDR_W-1:0]),
-      .wdata(rate_init_done ? pace_next_t'{gen: depart_gen, due: depart_earliest} : '0)
+      .we   (!rate_init_done || pace_write_valid),
+      .waddr(rate_init_done ? pace_write_conn[ADDR_W-1:0] : sweep_addr[ADDR_W-1:0]),
+      .wdata(rate_init_done ? pace_write : '0)
   );
 
   // Earliest next departures, written as paced headers leave and read for
@@ -152,6 +154,8 @@ module isz_tx_rate_table #(
   a_no_depart_during_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) depart_valid |-> rate_init_done);
 
+  a_no_pace_write_during_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) pace_write_valid |-> rate_init_done);
 
   a_result_after_mark_wakes :
   assert property (@(posedge clk) disable iff (!rst_n)

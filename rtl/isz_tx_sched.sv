@@ -256,11 +256,13 @@ module isz_tx_sched #(
   conn_t      rate_read_conn;
   rate_t      rate_read;
   pace_next_t pace_read;
+  logic       pace_write_valid;
+  conn_t      pace_write_conn;
+  pace_next_t pace_write;
   logic       mark_valid;
   conn_t      mark_conn;
   logic       depart_valid;
   conn_t      depart_conn;
-  gen_t       depart_gen;
   t1_t        depart_earliest;
   conn_t      gap_conn;
   depart_t    gap;
@@ -277,11 +279,13 @@ module isz_tx_sched #(
       .read_conn       (rate_read_conn),
       .read_rate       (rate_read),
       .read_pace       (pace_read),
+      .pace_write_valid(pace_write_valid),
+      .pace_write_conn (pace_write_conn),
+      .pace_write      (pace_write),
       .mark_valid      (mark_valid),
       .mark_conn       (mark_conn),
       .depart_valid    (depart_valid),
       .depart_conn     (depart_conn),
-      .depart_gen      (depart_gen),
       .depart_earliest (depart_earliest),
       .gap_conn        (gap_conn),
       .gap             (gap),
@@ -432,6 +436,9 @@ module isz_tx_sched #(
       .settle_direct    (settle_direct),
       .settle_release   (settle_release),
       .settle_arm       (settle_arm),
+      .pace_write_valid (pace_write_valid),
+      .pace_write_conn  (pace_write_conn),
+      .pace_write       (pace_write),
       .rel_valid        (rel_valid),
       .rel_conn         (rel_conn),
       .rel_mask         (rel_mask),
@@ -499,7 +506,6 @@ module isz_tx_sched #(
       .tx_tuser        (tx_tuser),
       .depart_valid    (depart_valid),
       .depart_conn     (depart_conn),
-      .depart_gen      (depart_gen),
       .depart_earliest (depart_earliest),
       .gap_conn        (gap_conn),
       .gap             (gap)

@@ -27,7 +27,6 @@ PSN_MOD = 1 << 24
 T1_MOD = 1 << 32
 MAX_HELD = 4
 PACE_W = 24
-GEN_W = 8
 
 
 def t1_before_eq(a, b):
@@ -740,8 +739,7 @@ class Bench:
         # Pacing times of headers entering the release buffer, for the lateness figure
         out = dut.u_dut.u_out
         if int(out.paced_valid.value):
-            due = int(out.paced_beat.value) >> (PACE_W + GEN_W + CONN_W)
-            self.paced_due.append(due & (T1_MOD - 1))
+            self.paced_due.append(int(out.paced_beat.value) >> (PACE_W + CONN_W) & (T1_MOD - 1))
         if int(out.release_pop.value) and int(out.out_ready.value):
             due = self.paced_due.popleft()
             self.paced_late.append((due, self.now))
