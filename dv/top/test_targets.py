@@ -644,17 +644,19 @@ async def ack_to_decision(dut, pairs, seed=1301):
 
 # Known issues: these miss their target on the design as it stands and are listed in the README
 KNOWN_ISSUES = {
-    "test_throughput": "the context store's a_acquire_stable assertion stops the run after about "
-                       "15,700 cycles of load, at 0.251 TX and 0.254 RX packets per cycle over the "
-                       "first 10,000 cycles of the window",
-    "test_pacing": "73.5 % of gaps within 64 ns of the pacing interval (p99 1,979 ns late), and "
-                   "1,994 of 5,891 gaps up to 24 ns early",
+    "test_throughput": "0.219 TX and RX packets per cycle over the 200,000-cycle window, falling "
+                       "from about 0.25 at its start, and the drain then finds 63 transactions "
+                       "on a few connections without progress for 41,000 cycles",
+    "test_pacing": "83.5 % of gaps within 64 ns of the pacing interval (p99 1,249 ns late), "
+                   "none early",
     "test_ack_to_decision": "one data-window sample of 429 cycles, then the context store's "
                             "a_acquire_stable assertion stops the run after about 14,900 cycles "
                             "of background load",
-    "test_ack_to_decision_quiet": "a data-window ACK reaches the next push in 35 to 160 cycles "
-                                  "port to port, and a connection set up with a window of 4 "
-                                  "packets sends 96 pushes with none acknowledged",
+    "test_ack_to_decision_quiet": "an ACK reaches the next push in 23 to 163 cycles port to "
+                                  "port in the window case and 116 to 164 in the cwnd case, "
+                                  "because a transmit acquire waits behind earlier acquires "
+                                  "of busy connections, and one push is sent on the window "
+                                  "in force before the ACK's own rate result lowers it",
 }
 
 
