@@ -28,7 +28,9 @@ Review of the architecture
        changes on every allocation. An answer whose tag differs is dropped
        and counted.
      - dv/unit/txn ``teardown_walk`` (unit level, late answers dropped by
-       tag). Planned at the top level: test_teardown_stale_answer
+       tag). At the top level dv/top/test_lossy.py ``test_teardown_armed``
+       (answers after a teardown in lossy traffic are dropped as stale, and
+       the connection carries traffic again after a new set-up)
    * - 2
      - A resync overtakes the ULP's answer to the delayed original. The ULP
        then answers RNR, so the entry is NACKED with no initiator left to
@@ -46,7 +48,13 @@ Review of the architecture
      - High
      - An init sweep after reset clears every RAM that holds control state,
        and every port stays not ready until it ends.
-     - planned: test_reset_mid_traffic, test_random_initial_state
+     - dv/top/test_regs_reset.py ``test_reset_both_mid_traffic`` (both
+       instances reset with transactions in flight and again during the
+       init sweep) and ``test_reset_peer_mid_traffic`` (one instance reset,
+       the peer's transactions end by retry exhaustion or reclaim). Both
+       then set up the same connections and run traffic to completion with
+       every pool full. A start from other random states
+       (``test_regs_random_start``) is a known issue
    * - 4
      - Pull data is received and completed, every ACK for it is lost, and
        the target resyncs the PSN after the ITT entry was reused. The resync
@@ -92,7 +100,8 @@ Review of the architecture
        when a new NACK names it. The retransmit timer is armed for the
        lost-NACK timeout while the peer's acknowledged base trails its
        received base.
-     - planned: test_rnr_retry_lost, test_rnr_nack_lost_twice
+     - dv/top/test_lossy.py ``test_rnr_nack_lost_twice`` is a known issue
+       (no NACK query is sent). Planned: test_rnr_retry_lost
    * - 9
      - The window-change path through the rate-update engine and the
        context store, behind the two walks of the same ACK, takes 43 to 53
@@ -163,7 +172,8 @@ needed a fix.
      - Every push copy carries an attempt number that the RNR NACK echoes.
        The initiator ignores a NACK for any attempt but the current one, and
        the target accepts a retry only for the NACKed attempt plus one.
-     - planned: test_rnr_nack_duplicate, make model
+     - dv/top/test_lossy.py ``test_rnr_nack_duplicate`` and
+       ``test_rnr_attempt_wrap``. Planned: make model
    * - 2
      - A retry or resync arrives for a PSN already received, and the target
        has no way to find its TTT entry short of searching a RAM.
@@ -182,7 +192,7 @@ needed a fix.
      - High
      - The ITT pool keeps a reserve for pushes. The ULP holds pull credits
        and gets one back for each pull entry freed.
-     - planned: test_pull_flood_push_progress
+     - dv/top/test_lossy.py ``test_pull_flood_push_progress``
    * - 4
      - The target accepts an RNR retry but its ULP is slow to answer. The
        retry is not acknowledged, so the initiator resends it to the limit
@@ -192,7 +202,8 @@ needed a fix.
      - The target reports each accepted retry in its next ACK, which frees
        the retry's descriptor. Later losses are covered by the NACK query,
        which is answered with ``NK_NONE_PENDING`` while no NACK is pending.
-     - planned: test_slow_ulp_rnr_retry
+     - dv/top/test_lossy.py ``test_slow_ulp_queries`` is a known issue (no
+       NACK query on an ordered connection)
    * - 5
      - On an ordered connection a packet lost behind an RNR'd request is
        resent, dropped behind the held tail on every copy, and runs out of
@@ -229,7 +240,7 @@ fixed in the RTL and covered by a test.
        walk, which bumps the generation, writes ``EQ_RECLAIMED``, completes
        the open transactions with ``ST_RECLAIMED`` and frees the rest.
      - test_reclaim ``test_retransmit_limit_reclaim``, dv/unit/loss
-       ``loss_retry_limit``
+       ``loss_retry_limit``, dv/top/test_lossy.py ``test_retransmit_limit``
    * - 2
      - The initiator of a connection is torn down or reset while its peer
        holds TTT entries (with the ULP, NACKED, holding pull data). The
@@ -256,4 +267,5 @@ fixed in the RTL and covered by a test.
      - A push is retried at most 7 times after RNR. An RNR NACK of attempt
        7 completes it with ``ST_RETRY_EXHAUSTED`` and a resync, so an
        attempt number never repeats.
-     - test_reclaim ``test_rnr_retry_limit``
+     - test_reclaim ``test_rnr_retry_limit``, dv/top/test_lossy.py
+       ``test_rnr_attempt_wrap``

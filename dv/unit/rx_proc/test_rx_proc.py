@@ -1,5 +1,6 @@
 """Receive processor unit tests."""
 
+import os
 import sys
 from pathlib import Path
 
@@ -13,6 +14,9 @@ from common import runner  # noqa: E402
 from harness import E, T, Harness  # noqa: E402
 
 WITH_ULP = E["TTT_WITH_ULP"]
+
+# The rate case runs on its own build with more connections
+RATE_CONNS = int(os.environ.get("RX_RATE_CONNS", "0"))
 
 
 def bits(value, count=128):
@@ -444,6 +448,98 @@ async def rx_resync_follow_ups(dut):
     assert tb.out["held"] == [2], f"held walks {tb.out['held']}"
 
 
+@cocotb.test()
+async def rx_back_to_back(dut):
+    """Back-to-back headers of every type to one connection are all taken, in order."""
+    tb = Harness(dut, seed=12)
+    tb.recycle = True
+    tb.activate(1)
+    tb.activate(2, ordered=1)
+    await tb.start()
+    count = 65
+
+    cocotb.log.info("%d resyncs closing fresh PSNs on each connection", count)
+    for conn in (1, 2):
+        for psn in range(count):
+            tb.push(conn, ptype="PT_RESYNC", psn=psn, rsn=psn, itt_idx=psn % 8,
+                    code=E["PT_PUSH"])
+    await tb.settle()
+    assert tb.count("CNT_RX_DROP_NO_SLOT") == 0, f"{tb.count('CNT_RX_DROP_NO_SLOT')} dropped"
+    assert tb.count("CNT_RESYNC_RECEIVED") == 2 * count
+    for conn in (1, 2):
+        closed = [e["psn"] for e in tb.errq if e["conn"] == conn]
+        assert closed == list(range(count)), f"conn {conn} closed {closed}"
+        rwin = tb.get_ctx(conn)["rwin"]
+        assert rwin["rcv_base"] == count and rwin["ack_base"] == count
+    assert tb.get_ctx(2)["rcv"]["next_dlv_rsn"] == count
+
+    cocotb.log.info("%d pushes and %d pull requests on each connection", count, 30)
+    for conn in (1, 2):
+        for index in range(count):
+            psn = count + index
+            tb.push(conn, psn=psn, rsn=psn, itt_idx=index % 8, length=64, handle=psn)
+        for psn in range(30):
+            tb.push(conn, ptype="PT_PULL_REQ", psn=psn, rsn=2 * count + psn, req_window=1,
+                    length=100)
+    await tb.settle()
+    assert tb.count("CNT_RX_DROP_NO_SLOT") == 0, f"{tb.count('CNT_RX_DROP_NO_SLOT')} dropped"
+    for conn in (1, 2):
+        got = [(d["op"], d["rsn"]) for d in tb.dlv if d["conn"] == conn]
+        want = [(0, count + i) for i in range(count)] + [(1, 2 * count + i) for i in range(30)]
+        assert got == want, f"conn {conn} delivered {got}"
+        ctx = tb.get_ctx(conn)
+        assert ctx["rwin"]["rcv_base"] == 2 * count and ctx["rwin"]["req_base"] == 30
+
+    cocotb.log.info("%d ACKs, NACK queries and order-wait NACKs on one connection", count)
+    fu_before = len(tb.out["fu"])
+    for index in range(count):
+        tb.ack(1, rcv_base=index, ack_base=index, req_base=0, echo_t1=index)
+        tb.push(1, ptype="PT_NACK_QUERY", psn=0)
+        tb.push(1, ptype="PT_NACK", nack_kind=E["NK_ORDER_WAIT"], psn=index, rsn=index,
+                itt_idx=index % 8, code=E["PT_PUSH"])
+    await tb.settle()
+    assert tb.count("CNT_RX_DROP_NO_SLOT") == 0, f"{tb.count('CNT_RX_DROP_NO_SLOT')} dropped"
+    assert tb.count("CNT_NACK_RECEIVED") == count
+    notes = [note["psn"] for _, note in tb.out["fu"][fu_before:] if note["valid"]]
+    assert notes == list(range(count)), f"order-wait notes {notes}"
+    assert tb.get_ctx(1)["peer"]["ack_base"] == count - 1
+
+
+@cocotb.test(skip=RATE_CONNS == 0)
+async def rx_pull_data_rate(dut):
+    """Pull data for sixteen connections back to back is taken at one packet per cycle."""
+    conns = RATE_CONNS
+    tb = Harness(dut, seed=13, conns=conns)
+    for conn in range(conns):
+        tb.activate(conn)
+    await tb.start()
+    count = 4 * conns
+    for index in range(count):
+        conn = index % conns
+        idx = index
+        tb.itt.put(idx, st=dict(conn=conn, rsn=index, op=1, tag=index), dyn=dict(state=E["ITT_SENT"]))
+    for index in range(count):
+        conn = index % conns
+        tb.push(conn, ptype="PT_PULL_DATA", psn=index // conns, rsn=index, itt_idx=index, length=8)
+    await tb.settle()
+    assert len(tb.cpl) == count, f"{len(tb.cpl)} completions for {count} pull data"
+    assert [c["tag"] for c in sorted(tb.cpl, key=lambda c: c["tag"])] == list(range(count))
+    cycles = tb.release_cycles[-count:]
+    window = 16
+    best = min(cycles[i + window - 1] - cycles[i] + 1 for i in range(count - window + 1))
+    total = cycles[-1] - cycles[0] + 1
+    cocotb.log.info("%d pull data released in %d cycles, best %d in %d cycles", count, total,
+                    window, best)
+    assert best <= window + 1, f"peak rate {window} packets in {best} cycles"
+
+
 def test_rx_proc():
     sources = runner.read_filelist("isz_rx_proc.f") + [str(HERE / "tb_rx_proc.sv")]
     runner.run("tb_rx_proc", "test_rx_proc", sources, "rx_loss/rx_proc", test_dir=HERE)
+
+
+def test_rx_proc_rate():
+    sources = runner.read_filelist("isz_rx_proc.f") + [str(HERE / "tb_rx_proc.sv")]
+    runner.run("tb_rx_proc", "test_rx_proc", sources, "rx_loss/rx_proc_rate", test_dir=HERE,
+               parameters={"CONNS": 16}, testcase="rx_pull_data_rate",
+               extra_env={"RX_RATE_CONNS": "16"})
