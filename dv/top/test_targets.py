@@ -649,9 +649,10 @@ KNOWN_ISSUES = {
                        "on a few connections without progress for 41,000 cycles",
     "test_pacing": "83.5 % of gaps within 64 ns of the pacing interval (p99 1,249 ns late), "
                    "none early",
-    "test_ack_to_decision": "one data-window sample of 429 cycles, then the context store's "
-                            "a_acquire_stable assertion stops the run after about 14,900 cycles "
-                            "of background load",
+    "test_ack_to_decision": "at full load a data-window ACK reaches the next push in 457 to 488 "
+                            "cycles port to port, two more get none within 1,000 cycles, and the "
+                            "congestion-window probe's window falls to 2 packets with 3 in "
+                            "flight, so its cases are not measured",
     "test_ack_to_decision_quiet": "an ACK reaches the next push in 23 to 163 cycles port to "
                                   "port in the window case and 116 to 164 in the cwnd case, "
                                   "because a transmit acquire waits behind earlier acquires "
