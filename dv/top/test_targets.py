@@ -647,7 +647,7 @@ KNOWN_ISSUES = {
     "test_throughput": "0.219 TX and RX packets per cycle over the 200,000-cycle window, falling "
                        "from about 0.25 at its start, and the drain then finds 63 transactions "
                        "on a few connections without progress for 41,000 cycles",
-    "test_pacing": "83.5 % of gaps within 64 ns of the pacing interval (p99 1,249 ns late), "
+    "test_pacing": "81.1 % of gaps within 64 ns of the pacing interval (p99 1,097 ns late), "
                    "none early",
     "test_ack_to_decision": "at full load a data-window ACK reaches the next push in 457 to 488 "
                             "cycles port to port, two more get none within 1,000 cycles, and the "
