@@ -653,11 +653,11 @@ KNOWN_ISSUES = {
                             "cycles port to port, two more get none within 1,000 cycles, and the "
                             "congestion-window probe's window falls to 2 packets with 3 in "
                             "flight, so its cases are not measured",
-    "test_ack_to_decision_quiet": "an ACK reaches the next push in 23 to 163 cycles port to "
-                                  "port in the window case and 116 to 164 in the cwnd case, "
-                                  "because a transmit acquire waits behind earlier acquires "
-                                  "of busy connections, and one push is sent on the window "
-                                  "in force before the ACK's own rate result lowers it",
+    "test_ack_to_decision_quiet": "an ACK reaches the next push in 49 to 184 cycles port to "
+                                  "port in the window case, 23 to 202 in flight and 163 to 166 "
+                                  "in the cwnd case, because a transmit acquire waits behind "
+                                  "earlier acquires of busy connections, and one in-flight push "
+                                  "is not sent within 1,000 cycles",
 }
 
 
