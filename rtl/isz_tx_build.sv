@@ -150,6 +150,7 @@ module isz_tx_build #(
     logic                   two_beats;
     logic                   paced;
     t1_t                    release_time;
+    pace_t                  interval;
     beat_t                  beat0;
     beat_t                  beat1;
     logic [63:0]            user;
@@ -292,11 +293,17 @@ module isz_tx_build #(
     end
   end
 
+  // Stamp a paced packet with its pacing time, which can be up to the pacing
+  // lead ahead of now, so its T1 follows the departures and not the decisions
+  t1_t send_t1;
+
+  assign send_t1 = plan.paced ? plan.release_time : now_low;
+
   // New descriptor of a first send, an RNR retry or a resync
   always_comb begin
     new_entry             = '0;
     new_entry.st.conn     = req.conn;
-    new_entry.dyn.send_t1 = now_low;
+    new_entry.dyn.send_t1 = send_t1;
     if (plan.data_path == DATA_PULL_DATA) begin
       new_entry.st.ptype   = PT_PULL_DATA;
       new_entry.st.psn     = ctx.snd.next_psn;
@@ -337,7 +344,7 @@ module isz_tx_build #(
 
   always_comb begin
     moved                 = build_desc;
-    moved.dyn.send_t1     = now_low;
+    moved.dyn.send_t1     = send_t1;
     moved.dyn.on_retx     = 1'b0;
     moved.dyn.resync_sent = build_desc.dyn.resync;
     moved.next            = '0;
@@ -352,6 +359,7 @@ module isz_tx_build #(
     d.rcv          = ctx.rcv;
     d.paced        = plan.paced;
     d.release_time = plan.release_time;
+    d.interval     = plan.interval;
     d.deadline_low = {1'b0, now_low} + (T1_W + 1)'(params.rto_min_ns);
     d.now_high     = now[TIME_W-1:T1_W];
     ack_more       = 1'b0;
@@ -644,6 +652,8 @@ module isz_tx_build #(
   assign paced_beat.data = w.beat0;
   assign paced_beat.user = w.user;
   assign paced_beat.due = w.release_time;
+  assign paced_beat.conn = w_conn;
+  assign paced_beat.interval = w.interval;
 
   // Return unused reservations with the release
   assign settle_valid = finish_fire;
