@@ -95,9 +95,11 @@ module isz_loss #(
   localparam int POOL_DEPTH = pool_entries(CFG);
   localparam int MAX_STEPS = 8;
   localparam int OUT_DEPTH = 2;
+  localparam int WAKE_DEPTH = 2 * OUT_DEPTH;
   localparam int FREE_DEPTH = 4;
   localparam logic [3:0] MAX_BACKOFF = 4'd6;
   localparam int LEVEL_W = $clog2(OUT_DEPTH + 1);
+  localparam int WAKE_LEVEL_W = $clog2(WAKE_DEPTH + 1);
 
   typedef struct packed {
     conn_t    conn;
@@ -142,7 +144,7 @@ module isz_loss #(
   wake_t                   wake_in;
   logic                    wake_push;
   logic                    wake_push_ready;
-  logic      [LEVEL_W-1:0] wake_level;
+  logic [WAKE_LEVEL_W-1:0] wake_level;
   arm_t                    arm_in;
   logic                    arm_push;
   logic                    arm_push_ready;
@@ -153,11 +155,13 @@ module isz_loss #(
   logic      [        1:0] in_flight;
   logic                    room;
 
-  // Every event may push once to each FIFO when it releases. An event taken from the re-queue
-  // frees its own place there, or two re-queued walks in flight would lock the queue full.
+  // Every event may push once to each FIFO, twice to the wake FIFO (a query and a resend). An
+  // event taken from the re-queue frees its own place there, or two re-queued walks in flight
+  // would lock the queue full.
   assign room = init_done && in_flight < 2'd2 &&
       3'(requeue_level) + 3'(in_flight) < 3'(OUT_DEPTH) + 3'(requeue_valid) &&
-      2'(wake_level) + in_flight < 2'(OUT_DEPTH) && 2'(arm_level) + in_flight < 2'(OUT_DEPTH) &&
+      4'(wake_level) + 4'({in_flight, 1'b0}) <= 4'(WAKE_DEPTH - 2) &&
+      2'(arm_level) + in_flight < 2'(OUT_DEPTH) &&
       2'(reclaim_level) + in_flight < 2'(OUT_DEPTH);
 
   // Prefer re-queued walks, and alternate timer fires with follow-ups. A fire acts on the peer
@@ -238,6 +242,7 @@ module isz_loss #(
   logic             failed;
   logic             more;
   logic             want_wake;
+  logic             want_query;
   logic      [24:0] rack_sum;
   logic      [24:0] rto_base;
   t1_t              rack_limit;
@@ -498,6 +503,7 @@ module isz_loss #(
       failed        <= 1'b0;
       more          <= 1'b0;
       want_wake     <= 1'b0;
+      want_query    <= 1'b0;
       fetch_pending <= 1'b0;
       read_out      <= 1'b0;
       read_discard  <= 1'b0;
@@ -523,6 +529,7 @@ module isz_loss #(
         failed <= 1'b0;
         more <= 1'b0;
         want_wake <= 1'b0;
+        want_query <= 1'b0;
         walk_first <= !pend_evt.note.valid;
         note_step <= '0;
         fetch_pending <= pend_ctx.snd.send_order.valid;
@@ -643,8 +650,8 @@ module isz_loss #(
               end else if (!limit_hit && trailing) begin
                 // Keep a probe already armed, so ACKs that leave the base in place do not
                 // push the query out
-                arm_want  <= evt.fire || !work.snd.retx_timer_armed;
-                want_wake <= want_wake || evt.fire;
+                arm_want   <= evt.fire || !work.snd.retx_timer_armed;
+                want_query <= evt.fire;
               end else if (!limit_hit) begin
                 arm_want   <= work.snd.retx_timer_armed;
                 arm_cancel <= 1'b1;
@@ -814,9 +821,13 @@ module isz_loss #(
   assign requeue_in.fire = 1'b0;
   assign requeue_in.note = '0;
 
-  assign wake_push       = rel_valid && active && want_wake;
+  // Wake the ACK class for the query while the lock is held, and the data class at release
+  logic query_wake;
+
+  assign query_wake      = state == S_FINISH && finish_step == 2'd0 && want_query;
+  assign wake_push       = query_wake || (rel_valid && active && want_wake);
   assign wake_in.conn    = evt.conn;
-  assign wake_in.ack     = 1'b0;
+  assign wake_in.ack     = query_wake;
 
   assign arm_push        = rel_valid && active && arm_want;
   assign reclaim_push    = rel_valid && active && failed;
@@ -841,7 +852,7 @@ module isz_loss #(
 
   isz_fifo #(
       .T    (wake_t),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(WAKE_DEPTH)
   ) u_wake_out (
       .clk    (clk),
       .rst_n  (rst_n),

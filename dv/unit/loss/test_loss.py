@@ -374,13 +374,56 @@ async def loss_rto_and_probe(dut):
     tb.fire(2)
     await tb.settle()
     assert tb.get_ctx(2)["snd"]["query_pending"] == 1
-    assert tb.out["wake"][-1] == dict(conn=2, ack=0)
+    # The query is sent by the ACK class
+    assert tb.out["wake"][-1] == dict(conn=2, ack=1)
 
     cocotb.log.info("stale fire")
     active(tb, 3)
     tb.fire(3)
     await tb.settle()
     assert tb.counts[E["CNT_STALE_TIMER"]] == 1
+
+
+@cocotb.test()
+async def loss_query_after_probe(dut):
+    """A probe that fires after the last packet was received while the acknowledged base trails
+    wakes the ACK class for the query, re-arms the lost-NACK timeout, and repeats while the base
+    trails. A fire that also finds a lost packet wakes both classes."""
+    tb = LossHarness(dut, seed=7)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 1, srtt=1000)
+    idxs = tb.send_list(1, [dict(st=dict(psn=0), dyn=dict(send_t1=t1))])
+    tb.set_ctx(1, snd=dict(retx_timer_armed=1), peer=dict(rcv_base=1, ack_base=0))
+    tb.follow_up(1)
+    await tb.settle()
+    assert tb.desc_freed == idxs
+    assert tb.get_ctx(1)["snd"]["retx_timer_armed"] == 1
+    assert tb.out["wake"] == []
+    for query in range(2):
+        arms = len(tb.out["arm"])
+        tb.fire(1)
+        await tb.settle()
+        ctx = tb.get_ctx(1)
+        cocotb.log.info("query %d: wakes %s, arms %s", query, tb.out["wake"], tb.out["arm"][arms:])
+        assert ctx["snd"]["query_pending"] == 1 and ctx["snd"]["retx_timer_armed"] == 1
+        assert tb.out["wake"] == [dict(conn=1, ack=1)] * (query + 1)
+        arm = tb.out["arm"][-1]
+        assert len(tb.out["arm"]) == arms + 1 and arm["cancel"] == 0
+        assert abs(arm["deadline"] - tb.now() - tb.params["lost_nack_timeout_ns"]) < 300
+        tb.set_ctx(1, snd=dict(query_pending=0))
+
+    cocotb.log.info("a fire that finds a lost packet and a trailing base")
+    now = tb.now()
+    active(tb, 2, srtt=1000, retx_timer_armed=1)
+    idxs = tb.send_list(2, [dict(st=dict(conn=2, psn=5), dyn=dict(send_t1=(now - 9000) &
+                                                                   0xFFFFFFFF))], first=4)
+    tb.set_ctx(2, peer=dict(rcv_base=5, ack_base=3))
+    tb.fire(2)
+    await tb.settle()
+    ctx = tb.get_ctx(2)
+    assert ctx["snd"]["retx"]["head"] == idxs[0] and ctx["snd"]["query_pending"] == 1
+    assert sorted(w["ack"] for w in tb.out["wake"] if w["conn"] == 2) == [0, 1]
 
 
 @cocotb.test()
