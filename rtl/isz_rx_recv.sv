@@ -111,11 +111,13 @@ module isz_rx_recv (
     end else begin
       case (evt.ptype)
 
-        // Point the NACK cursor at the list head
+        // Point the NACK cursor at the list head, or owe NONE_PENDING and an ACK, which
+        // replaces a lost final ACK
         PT_NACK_QUERY: begin
           act.ctx.rcv.nack_cursor       = ctx.rcv.nack.head;
           act.ctx.rcv.nack_cursor_valid = ctx.rcv.nack.valid;
           act.ctx.rcv.none_pending_owed = !ctx.rcv.nack.valid;
+          owe_ack                       = !ctx.rcv.nack.valid;
         end
 
         PT_PUSH, PT_PULL_REQ: begin

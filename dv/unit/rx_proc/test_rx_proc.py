@@ -336,6 +336,28 @@ async def rx_resync_and_retry(dut):
 
 
 @cocotb.test()
+async def rx_nack_query(dut):
+    """A NACK query points the cursor at the NACK list head, or with an empty list owes
+    NONE_PENDING and an ACK."""
+    tb = Harness(dut, seed=12)
+    tb.activate(1)
+    tb.activate(2)
+    await tb.start()
+    tb.set_ctx(1, rcv=dict(nack=dict(head=5, tail=6, valid=1)))
+    tb.push(1, ptype="PT_NACK_QUERY", psn=0)
+    tb.push(2, ptype="PT_NACK_QUERY", psn=0)
+    await tb.settle()
+    listed = tb.get_ctx(1)["rcv"]
+    assert (listed["nack_cursor"], listed["nack_cursor_valid"]) == (5, 1)
+    assert listed["none_pending_owed"] == 0 and listed["ack_owed"] == 0
+    empty = tb.get_ctx(2)["rcv"]
+    cocotb.log.info("empty list: none pending %d, ACK owed %d", empty["none_pending_owed"],
+                    empty["ack_owed"])
+    assert empty["nack_cursor_valid"] == 0
+    assert empty["none_pending_owed"] == 1 and empty["ack_owed"] == 1
+
+
+@cocotb.test()
 async def rx_random_windows(dut):
     """Random pushes on three connections under backpressure, checked against a window model."""
     tb = Harness(dut, seed=9, backpressure=0.3)
