@@ -284,11 +284,16 @@ module isz_loss #(
   logic             ttt_wait;
 
   // Finish
-  logic      [ 1:0] finish_step;
+  logic      [ 2:0] finish_step;
   logic             cw_sent;
   logic             cw_done;
   t1_t              arm_t1;
   t1_t              arm_gap;
+  t1_t              nack_t1;
+  t1_t              nack_gap;
+  t1_t              nack_age;
+  logic             nack_due;
+  logic             query_now;
   logic             arm_want;
   logic             arm_cancel;
   time_t            arm_deadline;
@@ -355,6 +360,10 @@ module isz_loss #(
   assign exceeded = count_next > params.retx_limit;
   assign own_itt = cur.st.ptype == PT_PUSH || cur.st.ptype == PT_PULL_REQ;
   assign trailing = work.peer.ack_base != work.peer.rcv_base;
+
+  // The peer's acknowledged base has trailed, without moving, for the lost-NACK timeout
+  assign nack_due = nack_age >= t1_t'(params.lost_nack_timeout_ns);
+  assign query_now = evt.fire && trailing && nack_due && !failed && !limit_hit;
 
   always_ff @(posedge clk) hold_t1 <= now_t1 + t1_t'(params.rto_min_ns);
 
@@ -645,13 +654,9 @@ module isz_loss #(
               if (failed) begin
                 arm_want   <= work.snd.retx_timer_armed;
                 arm_cancel <= 1'b1;
-              end else if (stopped) begin
-                arm_want <= 1'b1;
-              end else if (!limit_hit && trailing) begin
-                // Keep a probe already armed, so ACKs that leave the base in place do not
-                // push the query out
-                arm_want   <= evt.fire || !work.snd.retx_timer_armed;
-                want_query <= evt.fire;
+              end else if (stopped || (!limit_hit && trailing)) begin
+                arm_want   <= 1'b1;
+                want_query <= query_now;
               end else if (!limit_hit) begin
                 arm_want   <= work.snd.retx_timer_armed;
                 arm_cancel <= 1'b1;
@@ -661,13 +666,13 @@ module isz_loss #(
           end
 
           S_FINISH: begin
-            if (finish_step != 2'd3) finish_step <= finish_step + 1'b1;
+            if (finish_step != 3'd4) finish_step <= finish_step + 1'b1;
             if (cw_req_valid && cw_req_ready) cw_sent <= 1'b1;
             if (cw_rsp_valid && cw_sent) begin
               cw_done <= 1'b1;
               more    <= more || cw_rsp_more;
             end
-            if (cw_done && finish_step == 2'd3 && !desc_free_valid) state <= S_RELEASE;
+            if (cw_done && finish_step == 3'd4 && !desc_free_valid) state <= S_RELEASE;
           end
 
           default: state <= S_IDLE;
@@ -683,6 +688,7 @@ module isz_loss #(
       work <= pend_ctx;
       fetch_idx <= pend_ctx.snd.send_order.head;
       rack_sum <= 25'(pend_ctx.snd.rack_rtt) + 25'(params.reorder_window_ns);
+      nack_age <= now_t1 - pend_ctx.snd.last_ack_time;
       rto_base  <= {pend_ctx.snd.srtt, 1'b0} > 25'(params.rto_min_ns) ?
           {pend_ctx.snd.srtt, 1'b0} : 25'(params.rto_min_ns);
     end
@@ -772,22 +778,36 @@ module isz_loss #(
         if (walk_end && ops_done && !read_out) begin
           if (!failed && !limit_hit) begin
             work.snd.retx_timer_armed <= stopped || trailing;
-            if (!stopped && trailing && evt.fire) work.snd.query_pending <= 1'b1;
+
+            // Send the query, and wait the timeout again before the next one
+            if (query_now) begin
+              work.snd.query_pending <= 1'b1;
+              work.snd.last_ack_time <= now_t1;
+            end
           end else if (failed) begin
             work.snd.retx_timer_armed <= 1'b0;
           end
         end
       end
 
-      // Work out the deadline while the completion walk runs
+      // Work out the deadline while the completion walk runs. It is the earlier of the head's
+      // loss time and, while the base trails, the lost-NACK time.
       S_FINISH: begin
         case (finish_step)
-          2'd0: begin
+          3'd0: begin
             arm_t1  <= cur.dyn.send_t1 + (cur_before_rack ? t1_t'(rack_sum) : rto);
-            arm_gap <= t1_t'(params.lost_nack_timeout_ns);
+            nack_t1 <= work.snd.last_ack_time + t1_t'(params.lost_nack_timeout_ns);
           end
-          2'd1: if (stopped) arm_gap <= arm_t1 - now_t1;
-          2'd2: arm_deadline <= now + (arm_gap[T1_W-1] ? '0 : time_t'(arm_gap));
+          3'd1: begin
+            arm_gap  <= arm_t1 - now_t1;
+            nack_gap <= nack_t1 - now_t1;
+          end
+          3'd2: begin
+            if (arm_gap[T1_W-1]) arm_gap <= '0;
+            if (nack_gap[T1_W-1]) nack_gap <= '0;
+          end
+          3'd3: if (!stopped || (trailing && nack_gap < arm_gap)) arm_gap <= nack_gap;
+          3'd4: arm_deadline <= now + time_t'(arm_gap);
           default: ;
         endcase
         if (cw_rsp_valid && cw_sent) work.txn <= cw_rsp_txn;
@@ -824,7 +844,7 @@ module isz_loss #(
   // Wake the ACK class for the query while the lock is held, and the data class at release
   logic query_wake;
 
-  assign query_wake      = state == S_FINISH && finish_step == 2'd0 && want_query;
+  assign query_wake      = state == S_FINISH && finish_step == 3'd0 && want_query;
   assign wake_push       = query_wake || (rel_valid && active && want_wake);
   assign wake_in.conn    = evt.conn;
   assign wake_in.ack     = query_wake;

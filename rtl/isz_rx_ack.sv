@@ -168,7 +168,9 @@ module isz_rx_ack (
         act.ctx.snd.rack_rtt = rtt_sample;
         act.ctx.snd.srtt     = ctx.snd.srtt == '0 ? rtt_sample : ctx.snd.srtt + srtt_step;
       end
-      act.ctx.snd.last_ack_time = now_t1;
+
+      // Start the lost-NACK wait when the acknowledged base moves or begins to trail
+      if (ack_newer || ctx.peer.ack_base == ctx.peer.rcv_base) act.ctx.snd.last_ack_time = now_t1;
 
       // Reopen a blocked sender
       act.ctx.snd.tx_blocked    = 1'b0;

@@ -364,13 +364,14 @@ async def loss_rto_and_probe(dut):
     assert tb.out["arm"][-1]["cancel"] == 0
 
     cocotb.log.info("lost-NACK probe")
-    active(tb, 2)
+    active(tb, 2, last_ack_time=tb.now() & 0xFFFFFFFF)
     tb.set_ctx(2, peer=dict(rcv_base=10, ack_base=8))
     tb.follow_up(2)
     await tb.settle()
     arm = tb.out["arm"][-1]
     assert arm["conn"] == 2 and abs(arm["deadline"] - tb.now() - 10000) < 300
     assert tb.get_ctx(2)["snd"]["query_pending"] == 0
+    tb.set_ctx(2, snd=dict(last_ack_time=(tb.now() - 10000) & 0xFFFFFFFF))
     tb.fire(2)
     await tb.settle()
     assert tb.get_ctx(2)["snd"]["query_pending"] == 1
@@ -386,36 +387,69 @@ async def loss_rto_and_probe(dut):
 
 @cocotb.test()
 async def loss_query_after_probe(dut):
-    """A probe that fires after the last packet was received while the acknowledged base trails
-    wakes the ACK class for the query, re-arms the lost-NACK timeout, and repeats while the base
-    trails. A fire that also finds a lost packet wakes both classes."""
+    """The lost-NACK timer runs from the last move of the acknowledged base, also with nothing
+    in flight. A fire past it wakes the ACK class for the query and restarts the wait, a fire
+    before it sends nothing, and a fire that also finds a lost packet wakes both classes."""
     tb = LossHarness(dut, seed=7)
     await tb.start()
+    timeout = tb.params["lost_nack_timeout_ns"]
+
+    def stamp(ago):
+        return (tb.now() - ago) & 0xFFFFFFFF
+
+    def deadline_in(arm):
+        return arm["deadline"] - tb.now()
+
     t1 = tb.now() & 0xFFFFFFFF
-    active(tb, 1, srtt=1000)
+    active(tb, 1, srtt=1000, retx_timer_armed=1, last_ack_time=stamp(3000))
     idxs = tb.send_list(1, [dict(st=dict(psn=0), dyn=dict(send_t1=t1))])
-    tb.set_ctx(1, snd=dict(retx_timer_armed=1), peer=dict(rcv_base=1, ack_base=0))
+    tb.set_ctx(1, peer=dict(rcv_base=1, ack_base=0))
     tb.follow_up(1)
     await tb.settle()
     assert tb.desc_freed == idxs
     assert tb.get_ctx(1)["snd"]["retx_timer_armed"] == 1
     assert tb.out["wake"] == []
+    assert abs(deadline_in(tb.out["arm"][-1]) - (timeout - 3000)) < 300
+
+    cocotb.log.info("a fire before the timeout")
+    tb.fire(1)
+    await tb.settle()
+    assert tb.get_ctx(1)["snd"]["query_pending"] == 0 and tb.out["wake"] == []
+    assert abs(deadline_in(tb.out["arm"][-1]) - (timeout - 3000)) < 500
+
     for query in range(2):
+        tb.set_ctx(1, snd=dict(last_ack_time=stamp(timeout + 100)))
         arms = len(tb.out["arm"])
         tb.fire(1)
         await tb.settle()
         ctx = tb.get_ctx(1)
         cocotb.log.info("query %d: wakes %s, arms %s", query, tb.out["wake"], tb.out["arm"][arms:])
         assert ctx["snd"]["query_pending"] == 1 and ctx["snd"]["retx_timer_armed"] == 1
+        assert (tb.now() - ctx["snd"]["last_ack_time"]) % (1 << 32) < 300
         assert tb.out["wake"] == [dict(conn=1, ack=1)] * (query + 1)
         arm = tb.out["arm"][-1]
         assert len(tb.out["arm"]) == arms + 1 and arm["cancel"] == 0
-        assert abs(arm["deadline"] - tb.now() - tb.params["lost_nack_timeout_ns"]) < 300
+        assert abs(deadline_in(arm) - timeout) < 300
         tb.set_ctx(1, snd=dict(query_pending=0))
+
+    cocotb.log.info("a packet in flight and a trailing base")
+    now = tb.now()
+    active(tb, 3, srtt=1000, retx_timer_armed=1, last_ack_time=stamp(timeout - 1000))
+    tb.send_list(3, [dict(st=dict(conn=3, psn=5), dyn=dict(send_t1=now & 0xFFFFFFFF))], first=8)
+    tb.set_ctx(3, peer=dict(rcv_base=5, ack_base=3))
+    tb.follow_up(3)
+    await tb.settle()
+    assert abs(deadline_in(tb.out["arm"][-1]) - 1000) < 300
+    tb.set_ctx(3, snd=dict(last_ack_time=stamp(timeout + 100)))
+    tb.fire(3)
+    await tb.settle()
+    ctx = tb.get_ctx(3)
+    assert ctx["snd"]["query_pending"] == 1 and ctx["snd"]["send_order"]["valid"] == 1
+    assert tb.out["wake"][-1] == dict(conn=3, ack=1)
 
     cocotb.log.info("a fire that finds a lost packet and a trailing base")
     now = tb.now()
-    active(tb, 2, srtt=1000, retx_timer_armed=1)
+    active(tb, 2, srtt=1000, retx_timer_armed=1, last_ack_time=stamp(timeout + 100))
     idxs = tb.send_list(2, [dict(st=dict(conn=2, psn=5), dyn=dict(send_t1=(now - 9000) &
                                                                    0xFFFFFFFF))], first=4)
     tb.set_ctx(2, peer=dict(rcv_base=5, ack_base=3))

@@ -185,12 +185,16 @@ async def rx_ack(dut):
     assert len(tb.out["rue"]) == 1
     assert [w["ack"] for w in tb.out["wake"]] == [0]
     assert [f[0] for f in tb.out["fu"]] == [1]
+    stamp = ctx["snd"]["last_ack_time"]
+    assert 0 < (tb.now() - stamp) % (1 << 32) < 500
 
     cocotb.log.info("a second ACK while the rate event is pending")
     tb.ack(1, rx_time=rx_time + 100, rcv_base=7, ack_base=3, req_base=2,
            echo_t1=echo + 50, residence=100)
     await tb.settle()
     ctx = tb.get_ctx(1)
+    # The acknowledged base stayed behind, so the lost-NACK wait goes on
+    assert ctx["snd"]["last_ack_time"] == stamp
     assert ctx["peer"]["rcv_base"] == 7 and ctx["peer"]["rcv_bitmap"] == 0
     assert ctx["peer"]["ack_bitmap"] == 0b10
     assert ctx["cc"]["retrigger"] == 1 and ctx["cc"]["sample_acked"] == 2
@@ -204,6 +208,15 @@ async def rx_ack(dut):
     ctx = tb.get_ctx(1)
     assert (ctx["peer"]["rcv_base"], ctx["peer"]["ack_base"], ctx["peer"]["req_base"]) == (7, 3, 2)
     assert ctx["snd"]["rack_t1"] == echo + 50
+    assert ctx["snd"]["last_ack_time"] == stamp
+
+    cocotb.log.info("an ACK that moves the acknowledged base restarts the lost-NACK wait")
+    tb.ack(1, rcv_base=7, ack_base=4, req_base=2, echo_t1=echo + 60)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    assert ctx["peer"]["ack_base"] == 4
+    assert ctx["snd"]["last_ack_time"] != stamp
+    assert (tb.now() - ctx["snd"]["last_ack_time"]) % (1 << 32) < 500
 
 
 @cocotb.test()
