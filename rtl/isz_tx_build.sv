@@ -164,6 +164,7 @@ module isz_tx_build #(
     logic                   link_write;
     pidx_t                  link_idx;
     logic                   arm;
+    logic                   arm_rnr;
     logic [T1_W:0]          deadline_low;
     logic [TIME_W-T1_W-1:0] now_high;
     cnt_evt_t               cnt;
@@ -477,6 +478,14 @@ module isz_tx_build #(
         d.cnt[CNT_TX_PACKETS]  = 1'b1;
       end
 
+      // Arm the RNR timer for a retry that is not yet due. The NACK armed it only for an empty
+      // queue, so nothing else wakes the connection once an earlier retry has left the queue.
+      if (!d.send && rnr_waiting) begin
+        d.arm          = 1'b1;
+        d.arm_rnr      = 1'b1;
+        d.deadline_low = {build_rnr.dyn.due < now_low, build_rnr.dyn.due};
+      end
+
       // Pick the outcome. A connection blocked on a window and on the pool is
       // dropped with tx_blocked set, because a parked connection ignores the
       // wake of the ACK that reopens the window.
@@ -626,7 +635,7 @@ module isz_tx_build #(
 
   // Timer and output pushes, with their slots reserved at acquire
   assign arm_push = w_valid && arm_pending;
-  assign arm_entry.id = {w_conn, TK_RETX};
+  assign arm_entry.id = {w_conn, w.arm_rnr ? TK_RNR : TK_RETX};
   assign arm_entry.cancel = 1'b0;
   assign arm_entry.deadline = {
     w.now_high + (TIME_W - T1_W)'(w.deadline_low[T1_W]), w.deadline_low[T1_W-1:0]

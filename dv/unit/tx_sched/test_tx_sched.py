@@ -80,6 +80,7 @@ class Model:
         self.push_q = {}
         self.pull_q = {}
         self.rnr_q = {}
+        self.rnr_dues = {}
         self.pull_data_q = {}
         self.rate = {}
         self.arms = {}
@@ -820,11 +821,15 @@ class Bench:
 
             # Arms
             arms = [a for _, a in self.arms if a["id"] >> 2 == conn]
-            if len(arms) != model.arms[conn]:
-                self.fail(f"conn {conn}: {len(arms)} arms, expected {model.arms[conn]}")
+            retx_arms = [a for a in arms if a["id"] & 3 == TK_RETX]
+            if len(retx_arms) != model.arms[conn]:
+                self.fail(f"conn {conn}: {len(retx_arms)} arms, expected {model.arms[conn]}")
             for arm in arms:
-                if arm["id"] & 3 != TK_RETX or arm["cancel"]:
+                if arm["id"] & 3 not in (TK_RETX, TK_RNR) or arm["cancel"]:
                     self.fail(f"conn {conn}: arm {arm}")
+                elif arm["id"] & 3 == TK_RNR and \
+                        arm["deadline"] % T1_MOD not in model.rnr_dues.get(conn, set()):
+                    self.fail(f"conn {conn}: RNR arm {arm} for no waiting retry")
 
         # Transaction entries
         for idx, want in model.itt.items():
@@ -1057,6 +1062,8 @@ async def mixed_paths(dut):
         model.retx[conn] = list(retx)
         model.pull_data_q[conn] = list(pulls_in)
         model.rnr_q[conn] = list(rnr)
+        model.rnr_dues[conn] = {model.itt[i]["dyn"]["due"] for i in rnr
+                                if model.itt[i]["dyn"]["state"] == ITT_RNR_WAIT}
         model.pull_q[conn] = list(pulls)
         model.push_q[conn] = list(pushes)
     for conn in conns:
@@ -1068,6 +1075,11 @@ async def mixed_paths(dut):
             bench.fail(f"conn {conn}: RNR queue {bench.model.rnr_q[conn]} before the late entry")
     while bench.now < max(late.values()) + 200:
         await bench.step()
+    # The scheduler arms the RNR timer for a retry that is not yet due
+    for conn in conns:
+        rnr_arms = [a for _, a in bench.arms if a["id"] == (conn << 2 | TK_RNR)]
+        if not rnr_arms or rnr_arms[-1]["deadline"] % T1_MOD != late[conn] % T1_MOD:
+            bench.fail(f"conn {conn}: RNR arms {rnr_arms}, expected one for {late[conn]}")
     log("late RNR entries due, waking as the RNR timer would")
     for conn in conns:
         bench.wake(conn, 0, source=1)
