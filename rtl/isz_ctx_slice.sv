@@ -7,6 +7,7 @@ module isz_ctx_slice #(
     localparam int PORT_W = $clog2(PORTS),
     localparam int LINES = CFG.cache_lines,
     localparam int LINE_W = $clog2(LINES),
+    localparam int EVICTS = 4,
     localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1,
     localparam int BANK_W = CFG.ctx_banks > 1 ? $clog2(CFG.ctx_banks) : 1,
     localparam int ROWS = CFG.conns / (CFG.ctx_slices * CFG.ctx_banks),
@@ -15,6 +16,8 @@ module isz_ctx_slice #(
     input logic clk,
     input logic rst_n,
 
+    input logic             init_clear,
+    input logic             init_read,
     input logic             init_valid,
     input logic [ROW_W-1:0] init_row,
 
@@ -27,10 +30,8 @@ module isz_ctx_slice #(
     input  logic          [PORTS-1:0]             grant_valid,
     input  logic          [PORTS-1:0][SLOT_W-1:0] grant_slot,
     input  logic          [PORTS-1:0][LINE_W-1:0] grant_line,
-    output logic          [PORTS-1:0]             grant_read_take,
-    output logic          [PORTS-1:0]             grant_fill_take,
-    output isz_pkg::ctx_t                         read_data,
-    output isz_pkg::ctx_t                         fill_data,
+    output logic          [PORTS-1:0]             grant_take,
+    output isz_pkg::ctx_t                         grant_data,
 
     input  logic               [PORTS-1:0]             drain_valid,
     input  logic               [PORTS-1:0][SLOT_W-1:0] drain_slot,
@@ -82,6 +83,7 @@ module isz_ctx_slice #(
   waiter_t            [          PORTS-1:0][MAX_HELD-1:0] waiter_next;
   logic               [          LINES-1:0]               queue_append;
   logic               [          LINES-1:0]               queue_pop;
+  waiter_t                                                pop_next;
 
   // Admission
   logic               [          PORTS-1:0]               admit_pick;
@@ -97,7 +99,7 @@ module isz_ctx_slice #(
   logic                                                   evict_push;
   evict_t                                                 evict_entry;
   logic                                                   evict_ready;
-  logic               [$clog2(LINES+1)-1:0]               evict_level;
+  logic               [$clog2(EVICTS+1)-1:0]              evict_level;
 
   // Write-back and fill
   logic                                                   evict_valid;
@@ -123,7 +125,10 @@ module isz_ctx_slice #(
   isz_pkg::seg_mask_t                                     writeback_write_mask;
   logic                                                   fill_write_valid;
   line_t                                                  fill_write_line;
+  isz_pkg::ctx_t                                          fill_data;
   isz_pkg::ctx_t                                          writeback_data;
+  logic               [          PORTS-1:0]               grant_fill_take;
+  logic               [          PORTS-1:0]               grant_read_take;
 
   // Grant reads
   logic               [          PORTS-1:0]               grant_request;
@@ -133,6 +138,7 @@ module isz_ctx_slice #(
   isz_pkg::seg_mask_t                                     grant_pick_dirty;
   isz_pkg::seg_mask_t [          PORTS-1:0]               port_dirty;
   logic               [          PORTS-1:0]               port_conflict;
+  logic               [          LINES-1:0]               line_conflict;
   logic                                                   pick_conflict;
 
   // Release drains
@@ -140,6 +146,16 @@ module isz_ctx_slice #(
   logic                                                   drain_go;
   logic                                                   drain_write_valid;
   port_t                                                  drain_write_port;
+  logic               [          PORTS-1:0]               drain_write_pick;
+  isz_pkg::ctx_t                                          drain_write_data;
+
+  // Line RAM dirty-copy access, shared with the init sweep
+  logic                                                   line_write_valid;
+  line_t                                                  line_write_line;
+  isz_pkg::seg_mask_t                                     line_write_mask;
+  logic                                                   line_read_valid;
+  line_t                                                  line_read_line;
+  isz_pkg::seg_mask_t                                     line_read_mask;
   slot_t                                                  drain_write_slot;
   line_t                                                  drain_write_line;
   isz_pkg::seg_mask_t                                     drain_write_mask;
@@ -214,9 +230,10 @@ module isz_ctx_slice #(
           mask: line_valid[victim_line] ? line_dirty[victim_line] : '0
       };
 
+  // A few queued misses are enough to keep the banks busy, and admission stalls beyond them
   isz_fifo #(
       .T    (evict_t),
-      .DEPTH(LINES)
+      .DEPTH(EVICTS)
   ) u_evict_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -231,13 +248,16 @@ module isz_ctx_slice #(
 
   // Offer grant reads for owners of ready lines
   always_comb begin
+    for (int i = 0; i < LINES; i++) begin
+      line_conflict[i] = (line_dirty[i] & evict_head.mask) != '0;
+    end
     for (int p = 0; p < PORTS; p++) begin
       line_t line;
       line = grant_line[p];
       grant_request[p] = grant_valid[p] && line_state[line] == LINE_READY && queue_busy[line]
           && queue_head[line] == {port_t'(p), grant_slot[p]};
       port_dirty[p] = line_dirty[line];
-      port_conflict[p] = writeback_needed && (line_dirty[line] & evict_head.mask) != '0;
+      port_conflict[p] = writeback_needed && line_conflict[line];
     end
   end
 
@@ -265,11 +285,12 @@ module isz_ctx_slice #(
 
   // Share the dirty copy's read port between grants and write-backs, taking turns when a
   // waiting grant needs a segment that the write-back reads. The write-back looks at every
-  // waiting grant rather than the arbiter's pick to keep the pick off its path.
+  // waiting grant rather than the arbiter's pick to keep the pick off its path. A grant
+  // straight from a fill goes first, because the slice has one grant data bus.
   assign writeback_needed = evict_valid && evict_head.mask != '0;
   assign read_contention = (grant_request & port_conflict) != '0;
   assign writeback_go = writeback_needed && fill_ready && (writeback_first || !read_contention);
-  assign grant_read_go = grant_pick != '0 && !(writeback_go && pick_conflict);
+  assign grant_read_go = grant_pick != '0 && !fill_grant && !(writeback_go && pick_conflict);
   assign evict_pop = evict_valid && fill_ready && (writeback_go || !writeback_needed);
   assign grant_read_take = grant_read_go ? grant_pick : '0;
 
@@ -324,6 +345,8 @@ module isz_ctx_slice #(
     if (fill_grant) grant_fill_take[fill_owner.port] = 1'b1;
   end
 
+  assign grant_take = grant_read_take | grant_fill_take;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_write_valid <= 1'b0;
@@ -334,7 +357,8 @@ module isz_ctx_slice #(
     end
   end
 
-  // Drain one release per cycle
+  // Drain one release per cycle, round robin. Releases of lines with waiters get no priority,
+  // because that starved the other releases under a hot connection's traffic.
   isz_rr_arb #(
       .N(PORTS)
   ) u_drain_arbiter (
@@ -351,12 +375,14 @@ module isz_ctx_slice #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_write_valid <= 1'b0;
+      drain_write_pick  <= '0;
       drain_write_port  <= '0;
       drain_write_slot  <= '0;
       drain_write_line  <= '0;
       drain_write_mask  <= '0;
     end else begin
       drain_write_valid <= drain_go;
+      drain_write_pick  <= drain_pick;
       drain_write_port  <= '0;
       drain_write_slot  <= '0;
       drain_write_line  <= '0;
@@ -369,6 +395,15 @@ module isz_ctx_slice #(
           drain_write_mask <= drain_mask[p];
         end
       end
+    end
+  end
+
+  // Select the drained port's buffer with its one-hot pick, which costs fewer gates than an
+  // indexed read on a bus this wide
+  always_comb begin
+    drain_write_data = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      drain_write_data = drain_write_data | ({isz_pkg::CTX_W{drain_write_pick[p]}} & release_data[p]);
     end
   end
 
@@ -406,6 +441,9 @@ module isz_ctx_slice #(
     end
   end
 
+  // Only the drained line pops, so look up its next waiter once
+  assign pop_next = waiter_next[queue_head[drain_write_line].port][queue_head[drain_write_line].slot];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_busy  <= '0;
@@ -419,7 +457,7 @@ module isz_ctx_slice #(
           queue_head[i] <= pick_waiter;
           queue_tail[i] <= pick_waiter;
         end else begin
-          if (queue_pop[i]) queue_head[i] <= waiter_next[queue_head[i].port][queue_head[i].slot];
+          if (queue_pop[i]) queue_head[i] <= pop_next;
           if (queue_append[i] && !queue_busy[i]) begin
             queue_busy[i] <= 1'b1;
             queue_head[i] <= pick_waiter;
@@ -433,6 +471,16 @@ module isz_ctx_slice #(
     end
   end
 
+  // Write zeros to line 0 of the dirty copy, then read it for the whole sweep, so the banks are
+  // cleared from the line RAM's output and their write data needs no gate. The drain data is
+  // zero then, because no port has drained since reset.
+  assign line_write_valid = drain_write_valid || init_clear;
+  assign line_write_line  = init_clear ? '0 : drain_write_line;
+  assign line_write_mask  = init_clear ? '1 : drain_write_mask;
+  assign line_read_valid  = writeback_go || init_read;
+  assign line_read_line   = init_read ? '0 : evict_head.line;
+  assign line_read_mask   = init_read ? '1 : evict_head.mask;
+
   isz_ctx_line_ram #(
       .LINES(LINES)
   ) u_line_ram (
@@ -441,17 +489,18 @@ module isz_ctx_slice #(
       .fill_valid     (fill_write_valid),
       .fill_line      (fill_write_line),
       .fill_data      (fill_data),
-      .release_valid  (drain_write_valid),
-      .release_line   (drain_write_line),
-      .release_mask   (drain_write_mask),
-      .release_data   (release_data[drain_write_port]),
+      .release_valid  (line_write_valid),
+      .release_line   (line_write_line),
+      .release_mask   (line_write_mask),
+      .release_data   (drain_write_data),
       .grant_valid    (grant_read_go),
       .grant_line     (grant_pick_line),
       .grant_dirty    (grant_pick_dirty),
-      .grant_data     (read_data),
-      .writeback_valid(writeback_go),
-      .writeback_line (evict_head.line),
-      .writeback_mask (evict_head.mask),
+      .grant_fill     (fill_grant),
+      .grant_data     (grant_data),
+      .writeback_valid(line_read_valid),
+      .writeback_line (line_read_line),
+      .writeback_mask (line_read_mask),
       .writeback_data (writeback_data)
   );
 
@@ -503,6 +552,10 @@ module isz_ctx_slice #(
         line_state[i] != LINE_READY |-> line_valid[i] && queue_busy[i]);
   end
 
+  a_init_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_clear || init_read |-> !drain_write_valid && !writeback_go && drain_write_pick == '0);
+
   a_hit_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit_vector));
 
@@ -513,8 +566,8 @@ module isz_ctx_slice #(
   a_owner_port_exists :
   assert property (@(posedge clk) disable iff (!rst_n) fill_go |-> 32'(fill_owner.port) < PORTS);
 
-  a_one_grant_per_port :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant_read_take & grant_fill_take) == '0);
+  a_one_grant_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_take));
 
   a_evict_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) evict_push |-> evict_ready);

@@ -2,7 +2,8 @@
 
 module isz_ctx_store #(
     parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
-    parameter int MAX_HELD = 4
+    parameter int MAX_HELD = 4,
+    parameter isz_pkg::seg_mask_t [isz_pkg::NUM_CTX_PORTS-1:0] VIEWS = '1
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
@@ -30,6 +31,8 @@ module isz_ctx_store #(
   typedef logic [SLICE_W-1:0] slice_t;
 
   logic               [ ROW_W-1:0]             init_row;
+  logic               [       1:0]             init_prime;
+  logic                                        init_sweep;
 
   // Port side
   logic               [ PORTS-1:0]             admit_valid;
@@ -56,31 +59,34 @@ module isz_ctx_store #(
   logic               [SLICES-1:0][ PORTS-1:0] drain_here;
   logic               [SLICES-1:0][ PORTS-1:0] slice_admit_take;
   logic               [SLICES-1:0][LINE_W-1:0] slice_admit_line;
-  logic               [SLICES-1:0][ PORTS-1:0] slice_grant_read;
-  logic               [SLICES-1:0][ PORTS-1:0] slice_grant_fill;
+  logic               [SLICES-1:0][ PORTS-1:0] slice_grant_take;
   logic               [SLICES-1:0][ PORTS-1:0] slice_drain_take;
-  isz_pkg::ctx_t      [SLICES-1:0]             slice_read_data;
-  isz_pkg::ctx_t      [SLICES-1:0]             slice_fill_data;
+  isz_pkg::ctx_t      [SLICES-1:0]             slice_grant_data;
 
   // Grant output selects
-  slice_t             [ PORTS-1:0]             gnt_slice;
-  logic               [ PORTS-1:0]             gnt_from_fill;
+  logic               [ PORTS-1:0][SLICES-1:0] gnt_from;
 
-  // Sweep every bank row to zero after reset
+  // Zero a line of each slice, then sweep every bank row with it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_row  <= '0;
-      init_done <= 1'b0;
+      init_prime <= 2'd2;
+      init_row   <= '0;
+      init_done  <= 1'b0;
+    end else if (init_prime != 2'd0) begin
+      init_prime <= init_prime - 1'b1;
     end else if (!init_done) begin
       init_row <= init_row + 1'b1;
       if (init_row == ROW_W'(ROWS - 1)) init_done <= 1'b1;
     end
   end
 
+  assign init_sweep = !init_done && init_prime == 2'd0;
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     isz_ctx_port #(
         .CFG     (CFG),
-        .MAX_HELD(MAX_HELD)
+        .MAX_HELD(MAX_HELD),
+        .VIEW    (VIEWS[p])
     ) u_port (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -130,7 +136,9 @@ module isz_ctx_store #(
     ) u_slice (
         .clk            (clk),
         .rst_n          (rst_n),
-        .init_valid     (!init_done),
+        .init_clear     (init_prime == 2'd2),
+        .init_read      (!init_done && init_prime != 2'd2),
+        .init_valid     (init_sweep),
         .init_row       (init_row),
         .admit_valid    (admit_here[s]),
         .admit_conn     (admit_conn),
@@ -140,10 +148,8 @@ module isz_ctx_store #(
         .grant_valid    (grant_here[s]),
         .grant_slot     (grant_slot),
         .grant_line     (grant_line),
-        .grant_read_take(slice_grant_read[s]),
-        .grant_fill_take(slice_grant_fill[s]),
-        .read_data      (slice_read_data[s]),
-        .fill_data      (slice_fill_data[s]),
+        .grant_take     (slice_grant_take[s]),
+        .grant_data     (slice_grant_data[s]),
         .drain_valid    (drain_here[s]),
         .drain_slot     (drain_slot),
         .drain_line     (drain_line),
@@ -161,40 +167,58 @@ module isz_ctx_store #(
       drain_take[p] = 1'b0;
       for (int s = 0; s < SLICES; s++) begin
         admit_take[p] = admit_take[p] | slice_admit_take[s][p];
-        grant_take[p] = grant_take[p] | slice_grant_read[s][p] | slice_grant_fill[s][p];
+        grant_take[p] = grant_take[p] | slice_grant_take[s][p];
         drain_take[p] = drain_take[p] | slice_drain_take[s][p];
       end
       admit_line[p] = slice_admit_line[slice_t'(admit_conn[p])];
     end
   end
 
-  // Register grants and their data source
+  // Register grants and their slice
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gnt_valid     <= '0;
-      gnt_conn      <= '0;
-      gnt_slice     <= '0;
-      gnt_from_fill <= '0;
+      gnt_valid <= '0;
+      gnt_conn  <= '0;
+      gnt_from  <= '0;
     end else begin
       gnt_valid <= grant_take;
       for (int p = 0; p < PORTS; p++) begin
-        if (grant_take[p]) begin
-          gnt_conn[p]      <= grant_conn[p];
-          gnt_slice[p]     <= slice_t'(grant_conn[p]);
-          gnt_from_fill[p] <= 1'b0;
-          for (int s = 0; s < SLICES; s++) begin
-            if (slice_grant_fill[s][p]) gnt_from_fill[p] <= 1'b1;
-          end
-        end
+        if (grant_take[p]) gnt_conn[p] <= grant_conn[p];
+        for (int s = 0; s < SLICES; s++) gnt_from[p][s] <= slice_grant_take[s][p];
       end
     end
   end
 
-  // Grant data comes straight from the line RAM or bank outputs, to avoid a context-wide
-  // register per port. Clients must capture it in the gnt_valid cycle.
+  // Expand each view to its context bits
+  function automatic isz_pkg::ctx_t view_bits(isz_pkg::seg_mask_t view);
+    logic [isz_pkg::CTX_W-1:0] bits;
+    bits = '0;
+    for (int seg = 0; seg < isz_pkg::NUM_SEGS; seg++) begin
+      if (view[seg]) begin
+        bits |= (((isz_pkg::CTX_W)'(1) << isz_pkg::seg_width(seg)) - 1'b1) << isz_pkg::seg_lsb(seg);
+      end
+    end
+    return isz_pkg::ctx_t'(bits);
+  endfunction
+
+  function automatic isz_pkg::ctx_t [PORTS-1:0] all_view_bits();
+    isz_pkg::ctx_t [PORTS-1:0] bits;
+    for (int p = 0; p < PORTS; p++) bits[p] = view_bits(VIEWS[p]);
+    return bits;
+  endfunction
+
+  localparam isz_pkg::ctx_t [PORTS-1:0] VIEW_BITS = all_view_bits();
+
+  // Grant data comes straight from each slice's line RAM output, to avoid a context-wide
+  // register per port. Clients must capture it in the gnt_valid cycle. Every output bit needs
+  // a gate of its own anyway, so a shared bus would save nothing here.
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      gnt_ctx[p] = gnt_from_fill[p] ? slice_fill_data[gnt_slice[p]] : slice_read_data[gnt_slice[p]];
+      gnt_ctx[p] = '0;
+      for (int s = 0; s < SLICES; s++) begin
+        gnt_ctx[p] = gnt_ctx[p] | ({isz_pkg::CTX_W{gnt_from[p][s]}} & slice_grant_data[s]);
+      end
+      gnt_ctx[p] = gnt_ctx[p] & VIEW_BITS[p];
     end
   end
 
@@ -207,7 +231,7 @@ module isz_ctx_store #(
   logic           [PORTS-1:0]               order_error;
   logic           [PORTS-1:0]               release_error;
   logic           [PORTS-1:0]               holder_error;
-  logic           [PORTS-1:0][2*SLICES-1:0] grant_sources;
+  logic           [PORTS-1:0][  SLICES-1:0] grant_sources;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
@@ -217,10 +241,7 @@ module isz_ctx_store #(
         if (held_valid[p][k] && held_conn[p][k] == rel_conn[p]) release_error[p] = 1'b0;
       end
       if (gnt_valid[p] && gnt_conn[p] == rel_conn[p]) release_error[p] = 1'b0;
-      for (int s = 0; s < SLICES; s++) begin
-        grant_sources[p][2*s]   = slice_grant_read[s][p];
-        grant_sources[p][2*s+1] = slice_grant_fill[s][p];
-      end
+      for (int s = 0; s < SLICES; s++) grant_sources[p][s] = slice_grant_take[s][p];
       holder_error[p] = 1'b0;
       for (int q = 0; q < PORTS; q++) begin
         for (int k = 0; k < MAX_HELD; k++) begin
@@ -291,6 +312,7 @@ module isz_ctx_store #(
     a_one_source_per_grant :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_sources[p]));
   end
+
 `endif
 
 endmodule
