@@ -352,7 +352,10 @@ Transmit event (``isz_tx_sched``)
    cwnd, a pull request needs only the request window, so a full request
    window never stalls data. A sent packet gets a descriptor appended to
    the send-order list, its T1 is the low 32 bits of ``now``, and the
-   retransmit timer is armed if the list was empty. Outcomes are sent
+   retransmit timer is armed if the list was empty. A data event that
+   sends nothing while the ``rnr_q`` head is not yet due arms ``TK_RNR``
+   for its due time, because the NACK arms that timer only for an empty
+   queue. Outcomes are sent
    (re-queue, or to the calendar when paced), nothing to send (drop),
    window or cwnd blocked (set ``tx_blocked`` and drop) and pool blocked
    (pool-wait list of the class).
@@ -381,6 +384,17 @@ ACK follow-up (``isz_loss``)
    becomes lost. Then call the completion walk and release. A resync past
    the retransmit limit sets RECLAIMING and sends a reclaim request to
    ``isz_txn``, which bumps the generation when its walk starts.
+
+   While the peer's acknowledged base trails its received base, the same
+   timer is also armed for the lost-NACK time, ``last_ack_time`` plus
+   ``lost_nack_timeout_ns``, when that is earlier or nothing is in flight.
+   The receive processor sets ``last_ack_time`` when an ACK moves the
+   acknowledged base or when the base starts to trail. A fire past the
+   lost-NACK time sets ``query_pending``, sets ``last_ack_time`` to the
+   present, so the query repeats every ``lost_nack_timeout_ns``, and wakes
+   the ACK class, which sends the query. The target answers a query by
+   pointing its NACK cursor at the NACK list head, or, with an empty list,
+   by owing ``NK_NONE_PENDING`` and an ACK.
 
 Completion walk (``isz_txn``)
    From the ITT list head, complete a push whose PSN the peer
