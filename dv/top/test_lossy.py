@@ -923,14 +923,8 @@ async def test_ack_base_jump(dut):
 
 # Known issues: these fail on the design as it stands
 KNOWN_ISSUES = {
-    "test_lossy_random_heavy": "a push stays open after its RNR NACK is lost, because no NACK "
-                               "query is sent",
-    "test_rnr_nack_lost_twice": "no NACK query is sent while the peer's acknowledged base trails "
-                                "its received base, so the lost RNR NACK is never repeated",
-    "test_lost_final_ack": "no NACK query is sent after the final ACK of a burst is lost, so the "
-                           "last push never completes",
-    "test_slow_ulp_queries": "an ordered connection sends no NACK query while its target ULP is "
-                             "slow",
+    "test_lossy_random": "an ordered connection redelivers an RNR'd pull (rsn 5) while an "
+                         "earlier RNR'd pull (rsn 3) still waits",
 }
 
 
