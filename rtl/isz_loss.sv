@@ -95,9 +95,11 @@ module isz_loss #(
   localparam int POOL_DEPTH = pool_entries(CFG);
   localparam int MAX_STEPS = 8;
   localparam int OUT_DEPTH = 2;
+  localparam int WAKE_DEPTH = 2 * OUT_DEPTH;
   localparam int FREE_DEPTH = 4;
   localparam logic [3:0] MAX_BACKOFF = 4'd6;
   localparam int LEVEL_W = $clog2(OUT_DEPTH + 1);
+  localparam int WAKE_LEVEL_W = $clog2(WAKE_DEPTH + 1);
 
   typedef struct packed {
     conn_t    conn;
@@ -142,7 +144,7 @@ module isz_loss #(
   wake_t                   wake_in;
   logic                    wake_push;
   logic                    wake_push_ready;
-  logic      [LEVEL_W-1:0] wake_level;
+  logic [WAKE_LEVEL_W-1:0] wake_level;
   arm_t                    arm_in;
   logic                    arm_push;
   logic                    arm_push_ready;
@@ -153,11 +155,13 @@ module isz_loss #(
   logic      [        1:0] in_flight;
   logic                    room;
 
-  // Every event may push once to each FIFO when it releases. An event taken from the re-queue
-  // frees its own place there, or two re-queued walks in flight would lock the queue full.
+  // Every event may push once to each FIFO, twice to the wake FIFO (a query and a resend). An
+  // event taken from the re-queue frees its own place there, or two re-queued walks in flight
+  // would lock the queue full.
   assign room = init_done && in_flight < 2'd2 &&
       3'(requeue_level) + 3'(in_flight) < 3'(OUT_DEPTH) + 3'(requeue_valid) &&
-      2'(wake_level) + in_flight < 2'(OUT_DEPTH) && 2'(arm_level) + in_flight < 2'(OUT_DEPTH) &&
+      4'(wake_level) + 4'({in_flight, 1'b0}) <= 4'(WAKE_DEPTH - 2) &&
+      2'(arm_level) + in_flight < 2'(OUT_DEPTH) &&
       2'(reclaim_level) + in_flight < 2'(OUT_DEPTH);
 
   // Prefer re-queued walks, and alternate timer fires with follow-ups. A fire acts on the peer
@@ -238,6 +242,7 @@ module isz_loss #(
   logic             failed;
   logic             more;
   logic             want_wake;
+  logic             want_query;
   logic      [24:0] rack_sum;
   logic      [24:0] rto_base;
   t1_t              rack_limit;
@@ -279,11 +284,16 @@ module isz_loss #(
   logic             ttt_wait;
 
   // Finish
-  logic      [ 1:0] finish_step;
+  logic      [ 2:0] finish_step;
   logic             cw_sent;
   logic             cw_done;
   t1_t              arm_t1;
   t1_t              arm_gap;
+  t1_t              nack_t1;
+  t1_t              nack_gap;
+  t1_t              nack_age;
+  logic             nack_due;
+  logic             query_now;
   logic             arm_want;
   logic             arm_cancel;
   time_t            arm_deadline;
@@ -351,6 +361,10 @@ module isz_loss #(
   assign exceeded = count_next > params.retx_limit;
   assign own_itt = cur.st.ptype == PT_PUSH || cur.st.ptype == PT_PULL_REQ;
   assign trailing = work.peer.ack_base != work.peer.rcv_base;
+
+  // The peer's acknowledged base has trailed, without moving, for the lost-NACK timeout
+  assign nack_due = nack_age >= t1_t'(params.lost_nack_timeout_ns);
+  assign query_now = evt.fire && trailing && nack_due && !failed && !limit_hit;
 
   always_ff @(posedge clk) hold_t1 <= now_t1 + t1_t'(params.rto_min_ns);
 
@@ -499,6 +513,7 @@ module isz_loss #(
       failed        <= 1'b0;
       more          <= 1'b0;
       want_wake     <= 1'b0;
+      want_query    <= 1'b0;
       fetch_pending <= 1'b0;
       read_out      <= 1'b0;
       read_discard  <= 1'b0;
@@ -524,6 +539,7 @@ module isz_loss #(
         failed <= 1'b0;
         more <= 1'b0;
         want_wake <= 1'b0;
+        want_query <= 1'b0;
         walk_first <= !pend_evt.note.valid;
         note_step <= '0;
         fetch_pending <= pend_ctx.snd.send_order.valid;
@@ -639,13 +655,9 @@ module isz_loss #(
               if (failed) begin
                 arm_want   <= work.snd.retx_timer_armed;
                 arm_cancel <= 1'b1;
-              end else if (stopped) begin
-                arm_want <= 1'b1;
-              end else if (!limit_hit && trailing) begin
-                // Keep a probe already armed, so ACKs that leave the base in place do not
-                // push the query out
-                arm_want  <= evt.fire || !work.snd.retx_timer_armed;
-                want_wake <= want_wake || evt.fire;
+              end else if (stopped || (!limit_hit && trailing)) begin
+                arm_want   <= 1'b1;
+                want_query <= query_now;
               end else if (!limit_hit) begin
                 arm_want   <= work.snd.retx_timer_armed;
                 arm_cancel <= 1'b1;
@@ -655,13 +667,13 @@ module isz_loss #(
           end
 
           S_FINISH: begin
-            if (finish_step != 2'd3) finish_step <= finish_step + 1'b1;
+            if (finish_step != 3'd4) finish_step <= finish_step + 1'b1;
             if (cw_req_valid && cw_req_ready) cw_sent <= 1'b1;
             if (cw_rsp_valid && cw_sent) begin
               cw_done <= 1'b1;
               more    <= more || cw_rsp_more;
             end
-            if (cw_done && finish_step == 2'd3 && !desc_free_valid) state <= S_RELEASE;
+            if (cw_done && finish_step == 3'd4 && !desc_free_valid) state <= S_RELEASE;
           end
 
           default: state <= S_IDLE;
@@ -677,6 +689,7 @@ module isz_loss #(
       work <= pend_ctx;
       fetch_idx <= pend_ctx.snd.send_order.head;
       rack_sum <= 25'(pend_ctx.snd.rack_rtt) + 25'(params.reorder_window_ns);
+      nack_age <= now_t1 - pend_ctx.snd.last_ack_time;
       rto_base  <= {pend_ctx.snd.srtt, 1'b0} > 25'(params.rto_min_ns) ?
           {pend_ctx.snd.srtt, 1'b0} : 25'(params.rto_min_ns);
     end
@@ -766,24 +779,38 @@ module isz_loss #(
         if (walk_end && ops_done && !read_out) begin
           if (!failed && !limit_hit) begin
             work.snd.retx_timer_armed <= stopped || trailing;
-            if (!stopped && trailing && evt.fire) work.snd.query_pending <= 1'b1;
+
+            // Send the query, and wait the timeout again before the next one
+            if (query_now) begin
+              work.snd.query_pending <= 1'b1;
+              work.snd.last_ack_time <= now_t1;
+            end
           end else if (failed) begin
             work.snd.retx_timer_armed <= 1'b0;
           end
         end
       end
 
-      // Work out the deadline while the completion walk runs
+      // Work out the deadline while the completion walk runs. It is the earlier of the head's
+      // loss time and, while the base trails, the lost-NACK time.
       S_FINISH: begin
         case (finish_step)
-          2'd0: begin
+          3'd0: begin
             // A walk that freed a received packet has returned the timeout to its base value
             arm_t1  <= cur.dyn.send_t1 + (cur_before_rack ? t1_t'(rack_sum) :
                                           progress ? t1_t'(rto_base) : rto);
-            arm_gap <= t1_t'(params.lost_nack_timeout_ns);
+            nack_t1 <= work.snd.last_ack_time + t1_t'(params.lost_nack_timeout_ns);
           end
-          2'd1: if (stopped) arm_gap <= arm_t1 - now_t1;
-          2'd2: arm_deadline <= now + (arm_gap[T1_W-1] ? '0 : time_t'(arm_gap));
+          3'd1: begin
+            arm_gap  <= arm_t1 - now_t1;
+            nack_gap <= nack_t1 - now_t1;
+          end
+          3'd2: begin
+            if (arm_gap[T1_W-1]) arm_gap <= '0;
+            if (nack_gap[T1_W-1]) nack_gap <= '0;
+          end
+          3'd3: if (!stopped || (trailing && nack_gap < arm_gap)) arm_gap <= nack_gap;
+          3'd4: arm_deadline <= now + time_t'(arm_gap);
           default: ;
         endcase
         if (cw_rsp_valid && cw_sent) work.txn <= cw_rsp_txn;
@@ -817,9 +844,13 @@ module isz_loss #(
   assign requeue_in.fire = 1'b0;
   assign requeue_in.note = '0;
 
-  assign wake_push       = rel_valid && active && want_wake;
+  // Wake the ACK class for the query while the lock is held, and the data class at release
+  logic query_wake;
+
+  assign query_wake      = state == S_FINISH && finish_step == 3'd0 && want_query;
+  assign wake_push       = query_wake || (rel_valid && active && want_wake);
   assign wake_in.conn    = evt.conn;
-  assign wake_in.ack     = 1'b0;
+  assign wake_in.ack     = query_wake;
 
   assign arm_push        = rel_valid && active && arm_want;
   assign reclaim_push    = rel_valid && active && failed;
@@ -844,7 +875,7 @@ module isz_loss #(
 
   isz_fifo #(
       .T    (wake_t),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(WAKE_DEPTH)
   ) u_wake_out (
       .clk    (clk),
       .rst_n  (rst_n),

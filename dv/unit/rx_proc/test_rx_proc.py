@@ -189,12 +189,16 @@ async def rx_ack(dut):
     assert len(tb.out["rue"]) == 1
     assert [w["ack"] for w in tb.out["wake"]] == [0]
     assert [f[0] for f in tb.out["fu"]] == [1]
+    stamp = ctx["snd"]["last_ack_time"]
+    assert 0 < (tb.now() - stamp) % (1 << 32) < 500
 
     cocotb.log.info("a second ACK while the rate event is pending")
     tb.ack(1, rx_time=rx_time + 100, rcv_base=7, ack_base=3, req_base=2,
            echo_t1=echo + 50, residence=100)
     await tb.settle()
     ctx = tb.get_ctx(1)
+    # The acknowledged base stayed behind, so the lost-NACK wait goes on
+    assert ctx["snd"]["last_ack_time"] == stamp
     assert ctx["peer"]["rcv_base"] == 7 and ctx["peer"]["rcv_bitmap"] == 0
     assert ctx["peer"]["ack_bitmap"] == 0b10
     assert ctx["cc"]["retrigger"] == 1 and ctx["cc"]["sample_acked"] == 2
@@ -208,6 +212,15 @@ async def rx_ack(dut):
     ctx = tb.get_ctx(1)
     assert (ctx["peer"]["rcv_base"], ctx["peer"]["ack_base"], ctx["peer"]["req_base"]) == (7, 3, 2)
     assert ctx["snd"]["rack_t1"] == echo + 50
+    assert ctx["snd"]["last_ack_time"] == stamp
+
+    cocotb.log.info("an ACK that moves the acknowledged base restarts the lost-NACK wait")
+    tb.ack(1, rcv_base=7, ack_base=4, req_base=2, echo_t1=echo + 60)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    assert ctx["peer"]["ack_base"] == 4
+    assert ctx["snd"]["last_ack_time"] != stamp
+    assert (tb.now() - ctx["snd"]["last_ack_time"]) % (1 << 32) < 500
 
 
 @cocotb.test()
@@ -337,6 +350,28 @@ async def rx_resync_and_retry(dut):
     await tb.settle()
     ctx = tb.get_ctx(1)
     assert ctx["rcv"]["none_pending_owed"] == 1 and ctx["rcv"]["nack_cursor_valid"] == 0
+
+
+@cocotb.test()
+async def rx_nack_query(dut):
+    """A NACK query points the cursor at the NACK list head, or with an empty list owes
+    NONE_PENDING and an ACK."""
+    tb = Harness(dut, seed=12)
+    tb.activate(1)
+    tb.activate(2)
+    await tb.start()
+    tb.set_ctx(1, rcv=dict(nack=dict(head=5, tail=6, valid=1)))
+    tb.push(1, ptype="PT_NACK_QUERY", psn=0)
+    tb.push(2, ptype="PT_NACK_QUERY", psn=0)
+    await tb.settle()
+    listed = tb.get_ctx(1)["rcv"]
+    assert (listed["nack_cursor"], listed["nack_cursor_valid"]) == (5, 1)
+    assert listed["none_pending_owed"] == 0 and listed["ack_owed"] == 0
+    empty = tb.get_ctx(2)["rcv"]
+    cocotb.log.info("empty list: none pending %d, ACK owed %d", empty["none_pending_owed"],
+                    empty["ack_owed"])
+    assert empty["nack_cursor_valid"] == 0
+    assert empty["none_pending_owed"] == 1 and empty["ack_owed"] == 1
 
 
 @cocotb.test()
