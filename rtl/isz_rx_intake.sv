@@ -260,6 +260,10 @@ module isz_rx_intake #(
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) parsed_good |-> waiting_ready);
 
+  a_acquire_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_valid && !acq_ready |=> acq_valid && $stable(acq_conn));
+
   a_acquire_credit :
   assert property (@(posedge clk) disable iff (!rst_n) acq_valid |-> head_credit);
 

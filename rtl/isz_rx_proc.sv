@@ -927,11 +927,10 @@ module isz_rx_proc #(
   rx_need_t give;
 
   assign take = reserve_valid ? reserve : '0;
-  // Return a follow-up place as the follow-up is posted, because the queue level rises then
-  always_comb begin
-    give    = d_done ? d_need : '0;
-    give.fu = d_out && d_need.fu;
-  end
+  // Return every place as its output is posted, because the queue level or the spent credit
+  // rises then. Returning it at release would let the room of a waiting intake head fall while
+  // stage D waits on the pool, and the head would withdraw its acquire.
+  assign give = d_out ? d_need : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

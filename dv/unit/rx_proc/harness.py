@@ -82,6 +82,10 @@ class Harness:
         self.idle_spent = False
         self.recycle = False
         self.recycled = 0
+        self.acq_block = None
+        self.acq_limit = None
+        self.acq_waiting = None
+        self.acq_stalls = 0
         self.params = dict(
             ack_count=4, ack_timeout_ns=1000, reorder_window_ns=500, rto_min_ns=2000,
             probe_min_ns=1000, retx_limit=3, lost_nack_timeout_ns=10000,
@@ -193,7 +197,11 @@ class Harness:
         else:
             dut.rx_tvalid.value = 0
 
-        dut.acq_ready.value = int(self.chance())
+        # Hold the ready low in set spells, or while the store holds acq_limit acquires
+        blocked = self.acq_block is not None and self.acq_block(self.cycle)
+        if self.acq_limit is not None:
+            blocked = blocked or len(self.acquires) + len(self.locked) >= self.acq_limit
+        dut.acq_ready.value = int(self.chance() and not blocked)
 
         # Grant the oldest acquire once its connection is free
         self.gnt = None
@@ -236,8 +244,17 @@ class Harness:
                 self.ttt.free.append(d["ttt_idx"])
             self.recycled = len(self.dlv)
 
-        if int(dut.acq_valid.value) and int(dut.acq_ready.value):
-            self.acquires.append((int(dut.acq_conn.value), self.cycle))
+        # Check that a waiting acquire stays up with the same connection
+        acq_valid = int(dut.acq_valid.value)
+        acq_ready = int(dut.acq_ready.value)
+        acq_conn = int(dut.acq_conn.value)
+        if self.acq_waiting is not None:
+            assert acq_valid and acq_conn == self.acq_waiting, \
+                f"acquire of conn {self.acq_waiting} withdrawn or changed at cycle {self.cycle}"
+        self.acq_waiting = acq_conn if acq_valid and not acq_ready else None
+        self.acq_stalls += int(acq_valid and not acq_ready)
+        if acq_valid and acq_ready:
+            self.acquires.append((acq_conn, self.cycle))
 
         if int(dut.rel_valid.value):
             conn = int(dut.rel_conn.value)

@@ -505,6 +505,53 @@ async def rx_back_to_back(dut):
     assert tb.get_ctx(1)["peer"]["ack_base"] == count - 1
 
 
+@cocotb.test()
+async def rx_acquire_held(dut):
+    """An acquire held waiting by the store stays up with the same connection."""
+    tb = Harness(dut, seed=14)
+    tb.recycle = True
+    rounds = [
+        ("four held by the store", 4, None, 0.0),
+        ("two held by the store, pool stalls", 2, None, 0.3),
+        ("four held by the store, pool stalls", 4, None, 0.3),
+        ("ready low in long spells, pool stalls", None, lambda cycle: cycle % 24 < 18, 0.3),
+    ]
+    for conn in range(len(rounds)):
+        tb.activate(conn)
+    await tb.start()
+
+    for conn, (name, limit, block, backpressure) in enumerate(rounds):
+        cocotb.log.info("conn %d: twenty pushes with deliveries held, %s", conn, name)
+        tb.acq_limit = limit
+        tb.acq_block = block
+        tb.backpressure = backpressure
+        tb.hold_credits = True
+        stalls = tb.acq_stalls
+        drops = tb.count("CNT_RX_DROP_NO_SLOT")
+        first = len(tb.dlv)
+        for psn in range(20):
+            tb.push(conn, psn=psn, rsn=psn, length=64, handle=0x2000 + psn)
+        await tb.settle()
+        delivered = [d["psn"] for d in tb.dlv[first:]]
+        stalls = tb.acq_stalls - stalls
+        drops = tb.count("CNT_RX_DROP_NO_SLOT") - drops
+        cocotb.log.info("conn %d: %d cycles with the acquire waiting, %d delivered, %d dropped",
+                        conn, stalls, len(delivered), drops)
+        assert stalls >= 20, f"only {stalls} cycles with the acquire waiting"
+        assert delivered == list(range(16)), f"conn {conn} delivered {delivered}"
+        assert drops == 4, f"conn {conn}: {drops} dropped"
+
+        cocotb.log.info("conn %d: the dropped four again once the delivery slots come back", conn)
+        tb.hold_credits = False
+        await tb.settle()
+        for psn in range(16, 20):
+            tb.push(conn, psn=psn, rsn=psn, length=64, handle=0x2000 + psn)
+        await tb.settle()
+        delivered = [d["psn"] for d in tb.dlv[first:]]
+        assert delivered == list(range(20)), f"conn {conn} delivered {delivered}"
+        assert tb.get_ctx(conn)["rwin"]["rcv_base"] == 20
+
+
 @cocotb.test(skip=RATE_CONNS == 0)
 async def rx_pull_data_rate(dut):
     """Pull data for sixteen connections back to back is taken at one packet per cycle."""
