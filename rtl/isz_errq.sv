@@ -101,8 +101,17 @@ module isz_errq #(
   end
 
 `ifndef SYNTHESIS
-  a_grant_onehot : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stage_grant));
-  a_level_bound : assert property (@(posedge clk) disable iff (!rst_n) int'(level) <= DEPTH);
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  a_grant_onehot : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $onehot0(stage_grant));
+  a_level_bound : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      int'(level) <= DEPTH);
 `endif
 
 endmodule

@@ -901,42 +901,52 @@ module isz_loss #(
   end
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt_valid |-> pend_valid && !pend_granted);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      gnt_valid |-> pend_valid && !pend_granted);
 
   a_grant_conn :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt_valid |-> gnt_conn == pend_evt.conn);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      gnt_valid |-> gnt_conn == pend_evt.conn);
 
   a_outputs_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (!requeue_push || requeue_push_ready) && (!wake_push || wake_push_ready) &&
       (!arm_push || arm_push_ready) && (!reclaim_push || reclaim_push_ready));
 
   a_desc_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       desc_rsp_valid |-> read_out || (state == S_NOTE && note_step == 3'd3));
 
   a_response_lands_free :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_keep |-> !cur_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rsp_keep |-> !cur_valid);
 
   a_itt_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       itt_rsp_valid |-> itt_wait || (state == S_NOTE && note_step == 3'd1));
 
   a_ttt_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) ttt_rsp_valid |-> ttt_wait);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ttt_rsp_valid |-> ttt_wait);
 
   a_frees_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_level) <= MAX_STEPS);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(free_level) <= MAX_STEPS);
 
   a_steps_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) steps <= 4'(MAX_STEPS));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) steps <= 4'(MAX_STEPS));
 
   a_ops_in_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) todo != '0 |-> state == S_WALK);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      todo != '0 |-> state == S_WALK);
 
   a_walk_lock_held :
-  assert property (@(posedge clk) disable iff (!rst_n) cw_req_valid |-> active);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cw_req_valid |-> active);
 `endif
 
 endmodule

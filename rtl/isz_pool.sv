@@ -252,13 +252,22 @@ module isz_pool #(
   end
 
 `ifndef SYNTHESIS
-  a_one_read : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_grant));
-  a_one_write : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_grant));
-  a_no_alloc_in_init : assert property (@(posedge clk) disable iff (!rst_n)
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  a_one_read : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $onehot0(read_grant));
+  a_one_write : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $onehot0(write_grant));
+  a_no_alloc_in_init : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     !init_done |-> !(alloc_valid && alloc_ready));
-  a_idx_in_range : assert property (@(posedge clk) disable iff (!rst_n)
+  a_idx_in_range : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (read_any |-> (int'(read_idx) < DEPTH)) and (write_any |-> (int'(write_idx) < DEPTH)));
-  a_free_in_range : assert property (@(posedge clk) disable iff (!rst_n)
+  a_free_in_range : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     free_any |-> (int'(free_pick) < DEPTH));
   a_groups_cover_entry : assert property (@(posedge clk) group_lsb(NGROUP) == ENTRY_W);
 `endif

@@ -177,15 +177,23 @@ module isz_rate_port #(
   );
 
 `ifndef SYNTHESIS
-  a_no_overflow : assert property (@(posedge clk) disable iff (!rst_n)
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  a_no_overflow : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     res_valid |-> (int'(level) < DEPTH) || grant);
-  a_grant_in_order : assert property (@(posedge clk) disable iff (!rst_n)
+  a_grant_in_order : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     gnt_valid |-> (gnt_conn == result_conn[grant_ptr]) && (held != 0));
-  a_grant_after_write : assert property (@(posedge clk) disable iff (!rst_n)
+  a_grant_after_write : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     gnt_valid |-> !($past(res_valid) && $past(write_ptr) == grant_ptr));
-  a_retrig_space : assert property (@(posedge clk) disable iff (!rst_n)
+  a_retrig_space : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     grant && retrigger |-> retrig_space);
-  a_held_bound : assert property (@(posedge clk) disable iff (!rst_n) int'(held) <= MAX_HELD);
+  a_held_bound : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      int'(held) <= MAX_HELD);
 `endif
 
 endmodule

@@ -575,13 +575,20 @@ module isz_regs #(
   end
 
 `ifndef SYNTHESIS
-  a_release_after_grant : assert property (@(posedge clk) disable iff (!rst_n)
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  a_release_after_grant : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     rel_valid |-> gnt_valid && (gnt_conn == cmd_conn));
-  a_grant_only_when_waiting : assert property (@(posedge clk) disable iff (!rst_n)
+  a_grant_only_when_waiting : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     gnt_valid |-> cmd_state == CMD_WAIT);
-  a_teardown_held : assert property (@(posedge clk) disable iff (!rst_n)
+  a_teardown_held : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     teardown_valid && !teardown_ready |=> teardown_valid && $stable(teardown_conn));
-  a_no_access_in_init : assert property (@(posedge clk) disable iff (!rst_n)
+  a_no_access_in_init : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     !init_done |-> !s_axil_awready && !s_axil_arready && !s_axil_wready);
 `endif
 

@@ -125,11 +125,18 @@ module isz_regs_axil (
   assign rd_addr  = ar_addr_q;
 
 `ifndef SYNTHESIS
-  a_b_stable : assert property (@(posedge clk) disable iff (!rst_n)
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  a_b_stable : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
-  a_r_stable : assert property (@(posedge clk) disable iff (!rst_n)
+  a_r_stable : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata));
-  a_no_accept_disabled : assert property (@(posedge clk) disable iff (!rst_n)
+  a_no_accept_disabled : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     !enable |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
 `endif
 

@@ -381,6 +381,13 @@ module isz_rue (
   assign unused_reserved = ^{params.reserved0, params.reserved1, params.reserved4};
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   initial begin
     assert ($bits(cc_state_t) == isz_pkg::CC_STATE_W)
     else $error("cc_state_t is %0d bits", $bits(cc_state_t));
@@ -389,16 +396,16 @@ module isz_rue (
   end
 
   a_ready_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> evt_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(rst_n) |-> evt_ready);
 
   a_window_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid &&
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) res_valid &&
       params.cwnd_min <= params.cwnd_max |->
       res.state.fabric_cwnd >= params.cwnd_min && res.state.fabric_cwnd <= params.cwnd_max &&
       res.state.endpoint_cwnd >= params.cwnd_min && res.state.endpoint_cwnd <= params.cwnd_max);
 
   a_paced_below_one_packet :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid &&
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) res_valid &&
       params.cwnd_max >= CWND_ONE |-> res.paced == (res.cwnd < CWND_ONE));
 `endif
 

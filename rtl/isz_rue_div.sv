@@ -144,6 +144,13 @@ module isz_rue_div #(
   end
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   logic [3:1] valid_stages;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -152,7 +159,8 @@ module isz_rue_div #(
   end
 
   a_seed_error_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_stages[3] && !overflow3 |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      valid_stages[3] && !overflow3 |->
       seed_error[31:19] == '0 || seed_error[31:19] == '1);
 `endif
 

@@ -80,11 +80,20 @@ module isz_rx_fu_queue #(
   end
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_merge_keeps_head :
-  assert property (@(posedge clk) disable iff (!rst_n) s_valid && merge |-> merge_idx != head);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s_valid && merge |-> merge_idx != head);
 
   a_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_valid && !m_ready |=> m_valid && $stable(
       m_data.conn
   ));
 `endif

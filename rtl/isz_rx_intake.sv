@@ -253,22 +253,30 @@ module isz_rx_intake #(
   );
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_queue_levels :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       32'(waiting_level) <= DEPTH && 32'(acquired_level) <= ACQUIRED);
 
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) parsed_good |-> waiting_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      parsed_good |-> waiting_ready);
 
   a_acquire_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       acq_valid && !acq_ready |=> acq_valid && $stable(acq_conn));
 
   a_acquire_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_valid |-> head_credit);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) acq_valid |-> head_credit);
 
   a_parsed_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !(header_done && header_bad));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(header_done && header_bad));
 `endif
 
 endmodule

@@ -975,17 +975,27 @@ module isz_rx_proc #(
       (d_need.fu || fu_merge || reserve_t'(fu_level) + reserved_fu + 1'b1 < reserve_t'(OUT_DEPTH));
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_grant_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt_valid |-> !slot_full[grant_ptr]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      gnt_valid |-> !slot_full[grant_ptr]);
 
   a_grant_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) a_valid |-> slot_conn[a_slot] == evt.conn);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      a_valid |-> slot_conn[a_slot] == evt.conn);
 
   a_slots_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) slots_busy <= (SLOT_W + 1)'(SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      slots_busy <= (SLOT_W + 1)'(SLOTS));
 
   a_release_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       d_out |-> (!d_act.held_valid || held_push_ready) &&
                 (!(d_act.fu_valid && d_need.fu) || fu_push_ready) &&
                 (!d_act.rue_valid || rue_push_ready) && (!d_act.wake_valid || wake_push_ready) &&
@@ -993,34 +1003,37 @@ module isz_rx_proc #(
                 (!d_act.reclaim_arm || reclaim_push_ready));
 
   a_delivery_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       d_out |-> (!d_act.dlv_valid || d_need.dlv) && (!d_act.cpl_valid || d_need.cpl) &&
                 (!d_act.held_valid || d_need.held) &&
                 (!d_act.rue_valid || d_need.rue) && (!d_act.wake_valid || d_need.wake) &&
                 (!d_act.arm_valid || d_need.arm) && (!d_act.reclaim_arm || d_need.reclaim));
 
   c_follow_up_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n) d_out && d_act.fu_valid && !fu_push);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      d_out && d_act.fu_valid && !fu_push);
 
   a_credits_positive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (!rxd_valid || dlv_credits != '0) && (!rxc_valid || cpl_credits != '0));
 
   a_response_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (!itt_rsp_valid || itt_rsp_ready) && (!ttt_rsp_valid || ttt_rsp_ready));
 
   a_responses_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) itt_rsp_level <= 3'd3 && ttt_rsp_level <= 3'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      itt_rsp_level <= 3'd3 && ttt_rsp_level <= 3'd2);
 
   a_spare_blocks_stage_a :
-  assert property (@(posedge clk) disable iff (!rst_n) b_spare_valid |-> !a_go);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) b_spare_valid |-> !a_go);
 
   a_take_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) ttt_alloc_ready |-> ttt_alloc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ttt_alloc_ready |-> ttt_alloc_valid);
 
   a_write_before_release :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rel_valid |-> !free_pending || ttt_free_ready);
 `endif
 

@@ -293,6 +293,13 @@ module isz_timer_wheel #(
   );
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   logic           shadow_armed   [TIMERS];
   isz_pkg::time_t shadow_deadline[TIMERS];
   logic           arm_applied;
@@ -324,29 +331,33 @@ module isz_timer_wheel #(
   end
 
   a_arm_ready_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_ready |-> init_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) arm_ready |-> init_done);
 
   a_arm_held :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_valid && !arm_ready |=> arm_valid &&
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      arm_valid && !arm_ready |=> arm_valid &&
       $stable(
       {arm_id, arm_cancel, arm_deadline}
   ));
 
   a_arm_id_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> 32'(arm_id) < TIMERS);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      arm_valid |-> 32'(arm_id) < TIMERS);
 
   a_fire_held :
-  assert property (@(posedge clk) disable iff (!rst_n) fire_valid && !fire_ready |=> fire_valid &&
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fire_valid && !fire_ready |=> fire_valid &&
       $stable(
       fire_id
   ));
 
   a_fire_only_when_due :
-  assert property (@(posedge clk) disable iff (!rst_n) fire_push |-> shadow_armed[fire_index] &&
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fire_push |-> shadow_armed[fire_index] &&
       now >= shadow_deadline[fire_index]);
 
   a_fire_and_arm_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) fire_push && arm_applied |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fire_push && arm_applied |->
       fire_index != u_update.s2.index);
 `endif
 

@@ -89,11 +89,18 @@ module isz_timer_wheel_cascade #(
   end
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_start_when_done :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start |-> done);
 
   a_step_when_running :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) issue |-> !done);
 `endif
 
 endmodule

@@ -260,22 +260,32 @@ module isz_timer_wheel_fire #(
   );
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_list_room :
-  assert property (@(posedge clk) disable iff (!rst_n) list_push |-> list_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      list_push |-> list_push_ready);
 
   a_fire_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fire_push |-> fire_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fire_push |-> fire_push_ready);
 
   a_place_room :
-  assert property (@(posedge clk) disable iff (!rst_n) place_push |-> place_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      place_push |-> place_push_ready);
 
   a_walk_apart_from_update :
-  assert property (@(posedge clk) disable iff (!rst_n) s1.valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s1.valid |->
       !(update_busy[0] && update_index[0] == s1.index) &&
       !(update_busy[1] && update_index[1] == s1.index));
 
   a_no_walk_during_init :
-  assert property (@(posedge clk) disable iff (!rst_n) initializing |-> !issue);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) initializing |-> !issue);
 `endif
 
 endmodule

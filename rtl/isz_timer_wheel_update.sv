@@ -728,22 +728,32 @@ module isz_timer_wheel_update #(
   );
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   logic arm_applied;
 
   assign arm_applied = s2.valid && s2.op == OP_ARM;
 
   a_place_room :
-  assert property (@(posedge clk) disable iff (!rst_n) place_push |-> place_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      place_push |-> place_push_ready);
 
   a_insert_not_live :
-  assert property (@(posedge clk) disable iff (!rst_n) s2.valid && s2.action == ACT_INSERT &&
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s2.valid && s2.action == ACT_INSERT &&
       (s2.op == OP_ARM || s2.op == OP_PLACE) |-> !(entry2.linked && entry2.toggle != s2.mark));
 
   a_cursor_in_cascaded_block :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_detach && block_end |-> cascade_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      grant_detach && block_end |-> cascade_done);
 
   a_update_apart_from_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_has_index |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s1_has_index |->
       !(walk_busy[1] && walk_index[1] == s1.index) && !(walk_busy[2] && walk_index[2] == s1.index));
 `endif
 

@@ -857,13 +857,24 @@ module isz_transport #(
   );
 
 `ifndef SYNTHESIS
-  a_no_req_in_init : assert property (@(posedge clk) disable iff (!rst_sync_n)
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  a_no_req_in_init : assert property (@(posedge clk)
+    disable iff (!rst_n || !rst_sync_n || !reset_seen)
     !init_done |-> !req_ready && !rsp_ready && !rx_tready);
-  a_no_tx_in_init : assert property (@(posedge clk) disable iff (!rst_sync_n)
+  a_no_tx_in_init : assert property (@(posedge clk)
+    disable iff (!rst_n || !rst_sync_n || !reset_seen)
     !init_done |-> !tx_tvalid && !dlv_valid && !cpl_valid);
-  a_arm_held : assert property (@(posedge clk) disable iff (!rst_sync_n)
+  a_arm_held : assert property (@(posedge clk)
+    disable iff (!rst_n || !rst_sync_n || !reset_seen)
     wheel_arm_valid && !wheel_arm_ready |=> wheel_arm_valid && $stable(wheel_arm));
-  a_fire_routed : assert property (@(posedge clk) disable iff (!rst_sync_n)
+  a_fire_routed : assert property (@(posedge clk)
+    disable iff (!rst_n || !rst_sync_n || !reset_seen)
     fire_valid |-> $onehot({loss_fire_valid, txn_fire_valid, wake_valid[3]}));
 `endif
 

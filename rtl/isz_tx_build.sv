@@ -703,26 +703,35 @@ module isz_tx_build #(
   end
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_take_when_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) build_take |-> build_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) build_take |-> build_valid);
 
   a_alloc_when_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_alloc_ready |-> desc_alloc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      desc_alloc_ready |-> desc_alloc_valid);
 
   a_release_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rel_valid |-> !itt_left && !ttt_left && !entry_left && !link_left && !beat_left);
 
   a_data_mask_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rel_valid |-> (rel_mask & ~((seg_mask_t'(1) << SEG_SND) | (seg_mask_t'(1) << SEG_TXN) |
                                   (seg_mask_t'(1) << SEG_RCV))) == '0);
 
   a_paced_single_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && w.paced |-> !w.two_beats);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      w_valid && w.paced |-> !w.two_beats);
 
   a_write_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       desc_write_valid && !desc_write_accept |=> desc_write_valid && $stable(
       desc_write_idx
   ));

@@ -218,21 +218,30 @@ module isz_tx_calendar #(
   assign link_data   = s1_entry.head;
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   initial begin
     assert (SLOT_NS == (1 << SHIFT));
     assert (SLOTS == (1 << SLOT_W));
   end
 
   a_one_request :
-  assert property (@(posedge clk) disable iff (!rst_n) !(splice_valid && link_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !(splice_valid && link_valid));
 
   a_splice_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) s0_splice |=> cursor_slot == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s0_splice |=> cursor_slot == $past(
       cursor_slot
   ) + 1'b1);
 
   a_insert_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       insert_valid && !insert_ready |=> insert_valid && $stable(
       insert_conn
   ));

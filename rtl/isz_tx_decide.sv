@@ -583,33 +583,45 @@ module isz_tx_decide #(
   end
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_grant_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt_valid |-> grant_ptr != alloc_ptr);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      gnt_valid |-> grant_ptr != alloc_ptr);
 
   a_plan_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) loading |-> loading_index == plan_index);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      loading |-> loading_index == plan_index);
 
   a_grant_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       gnt_valid |-> gnt_conn == slot_conn[grant_index]);
 
   a_take_when_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) build_take |-> build_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) build_take |-> build_valid);
 
   a_slots_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) ptr_t'(alloc_ptr - build_ptr) <= ptr_t'(EVENTS));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ptr_t'(alloc_ptr - build_ptr) <= ptr_t'(EVENTS));
 
   a_acquire_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       acq_valid && !acq_ready |=> acq_valid && $stable(
       acq_conn
   ));
 
   a_one_itt_read_per_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rnr_issue && candidate_issue));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !(rnr_issue && candidate_issue));
 
   a_itt_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) itt_rsp_valid |-> $past(itt_read_accept, 2));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      itt_rsp_valid |-> $past(itt_read_accept, 2));
 `endif
 
 endmodule

@@ -75,11 +75,18 @@ module isz_tx_list (
   end
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_pop_when_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop |-> valid_q);
 
   a_pending_head_only_when_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) from_ram |-> valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) from_ram |-> valid_q);
 `endif
 
 endmodule

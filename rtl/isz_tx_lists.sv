@@ -334,6 +334,13 @@ module isz_tx_lists #(
   assign ready_pop   = data_claim;
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // Track which connections sit on a data list or the ACK list
   logic  [CONNS-1:0] on_data_list;
   logic  [CONNS-1:0] on_ack_list;
@@ -356,38 +363,41 @@ module isz_tx_lists #(
   end
 
   a_one_data_list :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       data_op_valid && data_op_ready |-> !on_data_list[data_op_conn[ADDR_W-1:0]]);
 
   a_claim_from_data_list :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       data_claim |-> on_data_list[event_conn[ADDR_W-1:0]]);
 
   a_move_from_data_list :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       move_take |-> on_data_list[move_conn[ADDR_W-1:0]]);
 
   a_one_ack_list :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ack_op_valid |-> !on_ack_list[ack_op_conn[ADDR_W-1:0]]);
 
   a_claim_from_ack_list :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ack_claim |-> on_ack_list[ack_head[ADDR_W-1:0]]);
 
   a_ack_requeue_only :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_op_valid |-> ack_op_outcome == FIN_REQUEUE);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ack_op_valid |-> ack_op_outcome == FIN_REQUEUE);
 
   a_one_calendar_request :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cal_link_valid && splice_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !(cal_link_valid && splice_valid));
 
   a_one_link_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
       {cal_link_valid, ready_link_we, pool_data_link_we, pool_req_link_we}
   ));
 
   a_event_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) event_valid && !event_ready |=> event_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      event_valid && !event_ready |=> event_valid);
 `endif
 
 endmodule

@@ -243,28 +243,35 @@ module isz_tx_member #(
   assign op_due     = out_data.due;
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_out_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_push |-> out_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s1_push |-> out_ready);
 
   a_finish_of_busy_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       finish_valid && finish_ready |-> tag_busy[finish_tag]);
 
   a_claim_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) claim_valid |-> claim_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) claim_valid |-> claim_ready);
 
   a_in_service_is_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s1_valid && !s1_finish && s1_hit != '0 |-> s1_state);
 
   a_claim_once_per_connection :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       claim_valid |-> !(|(tag_busy & {TAGS{1'b1}} & claim_hits(
       claim_conn
   ))));
 
   a_finish_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       finish_valid && !finish_ready |=> finish_valid && $stable(
       finish_tag
   ));

@@ -180,31 +180,43 @@ module isz_tx_out (
   assign tx_tuser = stream_beat.user;
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_direct_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) direct_valid |-> direct_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      direct_valid |-> direct_ready);
 
   a_release_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) paced_valid |-> release_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      paced_valid |-> release_ready);
 
   a_arm_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_push |-> arm_room);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) arm_push |-> arm_room);
 
   a_arm_promise_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) arm_used <= COUNT_W'(ARM_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      arm_used <= COUNT_W'(ARM_DEPTH));
 
   a_direct_promise_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) direct_used <= COUNT_W'(DIRECT_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      direct_used <= COUNT_W'(DIRECT_DEPTH));
 
   a_release_promise_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) release_used <= COUNT_W'(RELEASE_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      release_used <= COUNT_W'(RELEASE_DEPTH));
 
   a_paced_not_early :
-  assert property (@(posedge clk) disable iff (!rst_n) release_pop |-> t1_before_eq(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) release_pop |-> t1_before_eq(
       release_head.due, now[T1_W-1:0]
   ));
 
   a_stream_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tx_tvalid && !tx_tready |=> tx_tvalid && $stable(
       tx_tdata
   ) && $stable(

@@ -128,14 +128,22 @@ module isz_tx_rate_table #(
   );
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_no_result_during_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> rate_init_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) res_valid |-> rate_init_done);
 
   a_no_pace_write_during_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) pace_write_valid |-> rate_init_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pace_write_valid |-> rate_init_done);
 
   a_result_after_mark_wakes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mark_valid && !(res_valid && res.conn == mark_conn) ##1 res_valid && res.conn == $past(
       mark_conn
   ) |-> res_blocked);

@@ -52,14 +52,21 @@ module isz_tx_response #(
   assign credit = 32'(level) + 32'(in_flight[0]) + 32'(in_flight[1]) < DEPTH;
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_response_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push |-> push_ready);
 
   a_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> in_flight[1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_valid |-> in_flight[1]);
 
   a_issue_with_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> credit);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) issue |-> credit);
 `endif
 
 endmodule

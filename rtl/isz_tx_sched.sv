@@ -501,27 +501,34 @@ module isz_tx_sched #(
   );
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   for (genvar i = 0; i < WAKES; i++) begin : g_wake_check
     a_wake_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         wake_valid[i] && !wake_ready[i] |=> wake_valid[i] && $stable(
         wake[i]
     ));
   end
 
   a_no_result_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> init_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) res_valid |-> init_done);
 
   a_no_grant_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt_valid |-> init_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) gnt_valid |-> init_done);
 
   a_pool_reads_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_rsp_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) desc_rsp_valid |-> $past(
       desc_read_accept, 2
   ));
 
   a_release_follows_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_valid |-> init_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) acq_valid |-> init_done);
 `endif
 
 endmodule

@@ -869,34 +869,43 @@ module isz_txn #(
   assign unused_inputs = ^{cw_req_conn, rxd_held, rxc_held};
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_grant_has_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt_valid |-> order_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) gnt_valid |-> order_valid);
 
   a_acquire_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       acq_valid && !acq_ready |=> acq_valid && $stable(
       acq_conn
   ));
 
   a_one_release :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rel_pick));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(rel_pick));
 
   a_rx_deliveries_within_credits :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(rxd_held) <= CREDITS);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(rxd_held) <= CREDITS);
 
   a_rx_completions_within_credits :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(rxc_held) <= CREDITS);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(rxc_held) <= CREDITS);
 
   a_ready_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !init_done |-> !req_ready && !rsp_ready && !held_ready && !cw_req_ready && !fire_ready &&
       !teardown_ready && !reclaim_ready);
 
   a_desc_free_room :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_free_in_valid |-> desc_free_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      desc_free_in_valid |-> desc_free_in_ready);
 
   a_completion_walk_conn :
-  assert property (@(posedge clk) disable iff (!rst_n) cw_req_valid |-> 32'(cw_req_conn) < CFG.conns);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cw_req_valid |-> 32'(cw_req_conn) < CFG.conns);
 `endif
 
 endmodule

@@ -635,17 +635,24 @@ module isz_txn_answer #(
   assign unused_fields = ^{gnt_ctx, lock.conn, e.nack_next, e.nack_prev, e.work_next, p_lock.ctl};
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_slots_power_of_two :
   assert property (@(posedge clk) SLOTS == (1 << PTR_W));
 
   a_acquire_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       acq_valid && !acq_ready |=> acq_valid && $stable(
       acq_conn
   ));
 
   a_port_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ttt_valid && ttt_write && !ttt_ready |=> ttt_valid && ttt_write && $stable(
       ttt_idx
   ) && $stable(
@@ -655,30 +662,32 @@ module isz_txn_answer #(
   ));
 
   a_grant_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       gnt_valid |-> grant_ptr != tail_ptr && gnt_conn == slot_answer[grant_ptr[PTR_W-1:0]].conn);
 
   a_pointers_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (tail_ptr - head_ptr) <= ptr_t'(SLOTS) && (grant_ptr - head_ptr) <= (tail_ptr - head_ptr) &&
       (read_ptr - head_ptr) <= (grant_ptr - head_ptr) &&
       (decide_ptr - head_ptr) <= (read_ptr - head_ptr));
 
   a_read_returns :
-  assert property (@(posedge clk) disable iff (!rst_n) flight_2.valid |-> ttt_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      flight_2.valid |-> ttt_rsp_valid);
 
   a_waiting_room :
-  assert property (@(posedge clk) disable iff (!rst_n) early_push |-> waiting_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) early_push |-> waiting_ready);
 
   a_data_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       flight_2.valid && !flight_2.early |-> data_ready);
 
   a_one_lock_per_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) finish |-> p_busy && !p_fresh);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      finish |-> p_busy && !p_fresh);
 
   a_credits_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       wake_credits <= FULL_CREDITS && arm_credits <= FULL_CREDITS &&
       free_credits <= FULL_CREDITS && held_credits <= FULL_CREDITS);
 `endif

@@ -224,31 +224,39 @@ module isz_txn_complete #(
   assign unused_fields = ^{cw_req_conn, cw_req_ctx, e.q_next};
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_read_returns :
-  assert property (@(posedge clk) disable iff (!rst_n) flight[1] |-> itw_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) flight[1] |-> itw_rsp_valid);
 
   a_one_read_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       itw_req_valid && itw_req_ready |-> !flight[0] && !(flight[1] && !arrive));
 
   a_read_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       itw_req_valid && !itw_req_ready && !finish |=> itw_req_valid && $stable(
       itw_req_idx
   ));
 
   a_entry_of_connection :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> e.st.conn == conn);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take |-> e.st.conn == conn);
 
   a_steps_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       state == CW_WALK |-> steps <= budget && reported <= steps);
 
   a_one_response :
-  assert property (@(posedge clk) disable iff (!rst_n) cw_rsp_valid |=> !cw_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cw_rsp_valid |=> !cw_rsp_valid);
 
   a_credits_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cpl_credits <= FULL_CREDITS && free_credits <= FULL_CREDITS);
 `endif
 

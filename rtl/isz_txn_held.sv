@@ -521,32 +521,40 @@ module isz_txn_held #(
   assign unused_fields = ^{gnt_ctx, entry.nack_next, entry.nack_prev};
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_acquire_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       acq_valid && !acq_ready |=> acq_valid && $stable(
       acq_conn
   ));
 
   a_grant_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       gnt_valid |-> state == WALK_GRANT && gnt_conn == walk_conn);
 
   a_entry_of_connection :
-  assert property (@(posedge clk) disable iff (!rst_n) decide |-> entry.st.conn == walk_conn);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      decide |-> entry.st.conn == walk_conn);
 
   a_read_returns :
-  assert property (@(posedge clk) disable iff (!rst_n) flight_2 |-> ttt_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) flight_2 |-> ttt_rsp_valid);
 
   a_reads_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       state == WALK_SCAN || state == WALK_STEP |-> 32'(reads) <= WALK_STEPS);
 
   a_resume_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       start && take_resume |=> walk_conn == $past(walk_conn));
 
   a_port_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ttt_valid && !ttt_ready |=> ttt_valid && $stable(
       ttt_write
   ) && $stable(
@@ -556,16 +564,16 @@ module isz_txn_held #(
   ));
 
   a_steps_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       state == WALK_STEP |-> steps <= budget && 32'(budget) <= WALK_STEPS &&
       delivered + skipped == steps);
 
   a_released_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rel_valid |-> write_left == '0 && !free_pending && !read_want && !flight_1 && !flight_2);
 
   a_credits_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       dlv_credits <= FULL_CREDITS && free_credits <= FULL_CREDITS);
 `endif
 

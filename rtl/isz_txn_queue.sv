@@ -74,11 +74,20 @@ module isz_txn_queue #(
   end
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(level) + 32'(write_count) <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      32'(level) + 32'(write_count) <= DEPTH);
 
   a_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ));
 `endif

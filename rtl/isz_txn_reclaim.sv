@@ -660,32 +660,41 @@ module isz_txn_reclaim #(
                            desc_rsp_valid, itt_entry, ttt_entry, desc_entry};
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_acquire_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       acq_valid && !acq_ready |=> acq_valid && $stable(
       acq_conn
   ));
 
   a_grant_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       gnt_valid |-> state == W_GRANT && gnt_conn == job.conn);
 
   a_read_returns :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       flight[1] |-> (list == LIST_ITT && itt_rsp_valid) || (list == LIST_TTT && ttt_rsp_valid) ||
       ((list == LIST_SEND || list == LIST_RETX) && desc_rsp_valid));
 
   a_requeue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) requeue_push |-> requeue_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      requeue_push |-> requeue_ready);
 
   a_writes_before_release :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> flight == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rel_valid |-> flight == '0);
 
   a_steps_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) state != W_IDLE |-> steps <= budget);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      state != W_IDLE |-> steps <= budget);
 
   a_credits_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cpl_credits <= FULL_CREDITS && itt_free_credits <= FULL_CREDITS &&
       ttt_free_credits <= FULL_CREDITS && desc_free_credits <= FULL_CREDITS &&
       arm_credits <= FULL_ARM_CREDITS);

@@ -385,14 +385,21 @@ module isz_txn_request #(
   assign unused_fields = ^{params, gnt_ctx, lock.conn, queue.head};
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_acquire_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       acq_valid && !acq_ready |=> acq_valid && $stable(
       acq_conn
   ));
 
   a_write_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       itt_valid && !itt_ready |=> itt_valid && $stable(
       itt_idx
   ) && $stable(
@@ -402,23 +409,24 @@ module isz_txn_request #(
   ));
 
   a_grant_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       gnt_valid |-> granted_ready && pending_level > granted_level);
 
   a_one_lock_per_job :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> pending_valid && granted_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      load |-> pending_valid && granted_valid);
 
   a_grant_matches_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       load |-> granted_ctx.conn == pending_job.req.conn);
 
   a_credits_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cpl_credits <= FULL_CREDITS && wake_credits <= FULL_CREDITS &&
       free_credits <= FULL_CREDITS && arm_credits <= FULL_CREDITS);
 
   a_alloc_taken_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       itt_alloc_ready |-> itt_alloc_valid && in_valid);
 `endif
 

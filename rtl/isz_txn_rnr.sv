@@ -380,25 +380,32 @@ module isz_txn_rnr #(
   assign unused_fields = ^{gnt_ctx, itt_rsp_rdata, entry};
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_acquire_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       acq_valid && !acq_ready |=> acq_valid && $stable(
       acq_conn
   ));
 
   a_grant_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       gnt_valid |-> state == RNR_GRANT && gnt_conn == conn);
 
   a_read_returns :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       flight[1] |-> itt_rsp_valid || ttt_rsp_valid);
 
   a_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(itt_valid && ttt_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(itt_valid && ttt_valid));
 
   a_port_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ttt_valid && !ttt_ready |=> ttt_valid && $stable(
       ttt_idx
   ) && $stable(
@@ -408,7 +415,7 @@ module isz_txn_rnr #(
   ));
 
   a_credits_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       dlv_credits <= FULL_CREDITS && wake_credits <= FULL_CREDITS && arm_credits <= FULL_CREDITS);
 `endif
 

@@ -68,24 +68,33 @@ module isz_fifo #(
   assign m_data = entries[read_ptr];
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_ready_when_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) s_ready |-> level != FULL);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_ready |-> level != FULL);
 
   // s_ready stays low for the first cycle after reset
   a_ready_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && level != FULL |-> s_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $past(rst_n) && level != FULL |-> s_ready);
 
   a_valid_matches_level :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid == (level != '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_valid == (level != '0));
 
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> level != FULL);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push |-> level != FULL);
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> level != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop |-> level != '0);
 
   a_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ));
 `endif

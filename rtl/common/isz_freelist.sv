@@ -96,20 +96,30 @@ module isz_freelist #(
   );
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_no_free_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> init_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) free_valid |-> init_done);
 
   a_no_free_over_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> level < (IDX_W + 1)'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      free_valid |-> level < (IDX_W + 1)'(DEPTH));
 
   a_free_idx_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> 32'(free_idx) < DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      free_valid |-> 32'(free_idx) < DEPTH);
 
   a_prefetch_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) read_returned |-> prefetch_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      read_returned |-> prefetch_ready);
 
   a_level_matches_storage :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       level == stored + (IDX_W + 1)'(read_returned) + (IDX_W + 1)'(prefetch_level));
 `endif
 

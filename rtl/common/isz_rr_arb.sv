@@ -28,17 +28,24 @@ module isz_rr_arb #(
   end
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_grant_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gnt));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(gnt));
 
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (gnt & ~req) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (gnt & ~req) == '0);
 
   a_grant_when_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) req != '0 |-> gnt != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) req != '0 |-> gnt != '0);
 
   a_advance_with_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) advance |-> gnt != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) advance |-> gnt != '0);
 `endif
 
 endmodule

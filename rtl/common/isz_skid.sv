@@ -51,16 +51,25 @@ module isz_skid #(
   end
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_spare_blocks_input :
-  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> !s_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) spare_valid |-> !s_ready);
 
   a_input_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_valid && !s_ready |=> s_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s_valid && !s_ready |=> s_valid && $stable(
       s_data
   ));
 
   a_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ));
 `endif
