@@ -1329,11 +1329,11 @@ async def test_random_start(dut):
 
 BUILD_NAME = "regreset_pair"
 
-# Verilator seed of the random start state for the cases above. The design stops on an
-# assertion at time 0 from most start states (see test_regs_random_start), so these cases
-# start from one that gets through, and the random-start cases cover the others.
+# Verilator seed of the random start state for the cases above. The random-start cases
+# cover the other start states.
 START_SEED = 7
 RANDOM_START_SEEDS = [1, 2, 3, 4, 5, 6]
+KNOWN_SEEDS = [5]
 
 TESTS = [
     "test_register_protocol",
@@ -1349,10 +1349,8 @@ TESTS = [
 # Known issues: these fail on the design as it stands
 KNOWN_ISSUES = {
     "test_setup_window": "a set-up with CMD_CWND of 2 packets sends 12 pushes before the first ACK",
-    "test_delivery_slot_drops": "a back-to-back burst of 20 pushes with deliveries held trips the "
-                                "assertion a_acquire_stable in isz_ctx_port",
-    "test_random_start": "from most random start states an assertion (isz_rst_sync, isz_ctx_lru, "
-                         "isz_rue_div) fails at time 0, before the reset has acted",
+    "test_random_start": "from some random start states isz_ctx_lru a_victim_found fails at the "
+                         "clock edge at time 0, before the context store has seen a reset",
 }
 
 
@@ -1363,6 +1361,8 @@ def known(name):
 
 
 def known_seed(seed):
+    if seed not in KNOWN_SEEDS:
+        return seed
     return pytest.param(seed, marks=pytest.mark.xfail(strict=False,
                                                       reason=KNOWN_ISSUES["test_random_start"]))
 

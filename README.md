@@ -127,8 +127,8 @@ Each line is a feature not yet built, a failing test or a missed target.
 | context size | The context is 1,843 bits against a budget of about 1,300, so the context SRAM is 3.8 Mbit at 2,048 connections. |
 | synthesis | `make synth` has run on both transport builds (1,160,889 cells at 256 connections, 1,308,445 at 2,048) and on the units, at the WC corner before placement. Every failing path goes through an unbuffered high-fanout driver, up to 6,656 macro pins on one RAM write mask, and with those drivers disabled the worst slack is +267.56 ps and +463.54 ps. `isz_ctx_store` is 457,888 cells because its line RAMs under 4,096 bits are built from cells and each port's release buffer uses 41 register-file macros. Before placement the timer wheel (WNS -5,564 ps at 2,048 connections, none failing at 256) and the scheduler (-3,346 ps) fail on unbuffered high-fanout nets (see `syn/README.rst`). At 1.16 million cells, the 256-connection build is far past what a layout here can take. Since then the scheduler, registers, rate port and rate-update engine keep their large arrays in RAM macros and, synthesized on their own at 256 connections, take 50,414, 14,760, 9,588 and 32,086 cells. With them, and the rest as before the split timer wheel, the 256-connection build is 994,585 cells. The full-size build has not been run again. `make pnr` has not run. |
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot. At 2,944 in a level-1 slot, with re-arms, the cascade falls behind and timers fire late (329 ns when the test stopped on its errors). |
-| reset | `test_reset_both_mid_traffic` and `test_reset_peer_mid_traffic` (`dv/top/test_regs_reset.py`) pass from one random start state, Verilator seed 7. From seeds 1 to 6, `test_regs_random_start` stops at time 0 on an assertion of `isz_rst_sync`, `isz_ctx_lru` or `isz_rue_div`, before the reset has acted. `tb_single` stops in the same way from seeds 2 and 3. Without `+verilator+seed` every run starts from the same state, so the other top-level tests see only that one. |
-| delivery slots | `test_delivery_slot_drops` fails: 20 pushes for one connection in consecutive cycles with `dlv_ready` low stop on the `a_acquire_stable` assertion of the context store's port about 110 cycles later. The same pushes one at a time pass, with 4 dropped as `RX_DROP_NO_SLOT` (`test_delivery_slot_drops_spaced`). |
+| reset | `test_reset_both_mid_traffic` and `test_reset_peer_mid_traffic` (`dv/top/test_regs_reset.py`) pass from one random start state, Verilator seed 7. Assertions are checked only from the first clock edge in reset, and the synchronized reset is low whenever `rst_n` is low, so `test_regs_random_start` passes from seeds 1 to 4 and 6. From seed 5 it stops at time 0 on `a_victim_found` of `isz_ctx_lru`, because the context store's assertions are still checked at the first clock edge, and any seed can do the same until they are gated like the others. `tb_single` has not been run again from seeds 2 and 3. Without `+verilator+seed` every run starts from the same state, so the other top-level tests see only that one. |
+| delivery slots | `test_delivery_slot_drops` passes: 20 pushes for one connection in consecutive cycles with `dlv_ready` low give 16 deliveries and 4 `RX_DROP_NO_SLOT` drops, as do the same pushes one at a time (`test_delivery_slot_drops_spaced`). |
 | review cases | The second review's cases are built into the RTL (attempt numbers, PSN map, pull credits, retry receipt, order-wait NACK), but only the PSN map has a directed test (`dv/unit/rx_proc`, retry and resync lookup). `test_rnr_retry_limit` (`dv/top/test_reclaim.py`) runs one push to its RNR limit with duplicated and late NACKs. The pull-flood, slow-ULP and loss-behind-RNR tests are not yet written. |
 | formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (10 k-induction proofs, see `doc/formal.rst`). The RAM wrappers, the reset synchronizer and every unit outside `rtl/common` have no proof, so the context store's lock ownership (at most one holder per connection) is not proved. |
 | coverage | `make coverage` runs outside CI, because it took 39 minutes with 2 workers. Its line figure counts Verilator's line points, which cover statements in `always` blocks and functions and case items, so continuous assignments are counted only through the ternaries they contain, and toggle and expression coverage are not measured. The generated reciprocal table `isz_rue_recip_rom.sv` is left out of the figures, because each of its 4,098 lines is a table entry (3,566 were read). The common parts reach only 71.7 % of lines, because their constant functions run at elaboration and never in simulation. Every test, the 4 known-issue tests among them, adds to the figures, and the figures of ctx_store, timer_wheel, rx_proc and txn will change with their rewrite (they were measured before the timer wheel was split into four modules). No test plan with cover points is written yet. The RTL has one cover property, in the receive processor, and it is hit. |
