@@ -117,8 +117,8 @@ Each line is a feature not yet built, a failing test or a missed target.
 | backpressure | `test_backpressure` stays marked as a known issue. It failed on the ordered-connection faults and passed in the last clean-clone run, but it has passed only once so far. |
 | RNR and CIE | `test_answers_rnr_cie` fails: pulls stay open after RNR answers on ordered connections. |
 | init and first access | `test_init_and_first_access` passes its init and first-access checks, then fails when its traffic phase stops on the watchdog with one pull open after NACKs and resends. |
-| lossy network | Loss recovery (RACK, probe, RTO, retransmit limit, resync, NACK query) is in the RTL, but no top-level test yet runs with drops or duplicates, and none of the corner cases of the requirements (PSN wrap with a loss, ACK matched to a retransmission, RNR NACK lost twice) has a test. |
-| receive bursts | The receive processor keeps four connections locked at a time. A burst of more packets for one connection is dropped and counted as `RX_DROP_NO_SLOT` (65 resyncs in consecutive cycles kept 19). |
+| lossy network | `dv/top/test_lossy.py` runs both instances through drops, duplicates, reordering and lost-ACK bursts, and the requirements' corner cases. 10 of its 14 tests pass (random traffic with 3 % loss, ACK echo of a retransmission, losses at the edges of a full data window, teardown in lossy traffic and a new set-up, retransmit limit and reclaim, RNR limit with late NACKs, duplicate RNR NACK, pull flood, receive bursts, ACK base jumps). 4 are marked as known issues, because no NACK query is sent while the peer's acknowledged base trails its received base (lost final ACK, RNR NACK lost twice, slow target ULP, random traffic with 8 % loss). The 3 % run passes on its seed, although the same fault can stop it on another draw. PSN wrap is not tested, because PSNs start at zero and no register moves them. |
+| receive bursts | `test_receive_bursts` offers 256 back-to-back headers of each type to one connection, with the ULP taking everything at once. `RX_DROP_NO_SLOT` and `RX_DROP_NO_TTT` stay at zero, because `rx_tready` holds the stream, and one connection takes a header every 8 to 27 cycles (256 pushes in 5,300 cycles, 256 pull data in 2,360). |
 | receive throughput | Pool reads in the receive processor issue only into an empty next stage, which removes a combinational loop through the pool arbiter and halves the rate of pull data and NACKs. |
 | throughput target | `test_throughput` fails: random traffic on 2,048 connections stops on the `a_acquire_stable` assertion of the context store's receive port after about 15,700 cycles, with 0.251 TX and 0.254 RX packets per cycle over the first 10,000 cycles of the window, of which 0.14 are data packets. The 200,000-cycle figure is not yet measured. |
 | pacing target | `test_pacing` fails: at 90 Mpps on 2,048 paced connections 73.5 % of pushes leave within 64 ns of their pacing time (p99 1,979 ns late) and 1,994 of 5,891 leave up to 24 ns early. The run also sees 53 pushes sent again after the peer acknowledged them, and the request port takes 0.200 of the 0.225 requests per cycle offered. |
@@ -129,7 +129,7 @@ Each line is a feature not yet built, a failing test or a missed target.
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot. At 2,944 in a level-1 slot, with re-arms, the cascade falls behind and timers fire late (329 ns when the test stopped on its errors). |
 | reset | `test_reset_both_mid_traffic` and `test_reset_peer_mid_traffic` (`dv/top/test_regs_reset.py`) pass from one random start state, Verilator seed 7. Assertions are checked only from the first clock edge in reset, and the synchronized reset is low whenever `rst_n` is low, so `test_regs_random_start` passes from seeds 1 to 4 and 6. From seed 5 it stops at time 0 on `a_victim_found` of `isz_ctx_lru`, because the context store's assertions are still checked at the first clock edge, and any seed can do the same until they are gated like the others. `tb_single` has not been run again from seeds 2 and 3. Without `+verilator+seed` every run starts from the same state, so the other top-level tests see only that one. |
 | delivery slots | `test_delivery_slot_drops` passes: 20 pushes for one connection in consecutive cycles with `dlv_ready` low give 16 deliveries and 4 `RX_DROP_NO_SLOT` drops, as do the same pushes one at a time (`test_delivery_slot_drops_spaced`). |
-| review cases | The second review's cases are built into the RTL (attempt numbers, PSN map, pull credits, retry receipt, order-wait NACK), but only the PSN map has a directed test (`dv/unit/rx_proc`, retry and resync lookup). `test_rnr_retry_limit` (`dv/top/test_reclaim.py`) runs one push to its RNR limit with duplicated and late NACKs. The pull-flood, slow-ULP and loss-behind-RNR tests are not yet written. |
+| review cases | The second review's cases are built into the RTL (attempt numbers, PSN map, pull credits, retry receipt, order-wait NACK), but only the PSN map has a directed test (`dv/unit/rx_proc`, retry and resync lookup). `test_rnr_retry_limit` (`dv/top/test_reclaim.py`) runs one push to its RNR limit with duplicated and late NACKs. The duplicate-RNR-NACK and pull-flood tests pass, the slow-ULP test is a known issue (see lossy network), and the loss-behind-RNR test is not yet written. |
 | formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (10 k-induction proofs, see `doc/formal.rst`). The RAM wrappers, the reset synchronizer and every unit outside `rtl/common` have no proof, so the context store's lock ownership (at most one holder per connection) is not proved. |
 | coverage | `make coverage` runs outside CI, because it took 39 minutes with 2 workers. Its line figure counts Verilator's line points, which cover statements in `always` blocks and functions and case items, so continuous assignments are counted only through the ternaries they contain, and toggle and expression coverage are not measured. The generated reciprocal table `isz_rue_recip_rom.sv` is left out of the figures, because each of its 4,098 lines is a table entry (3,566 were read). The common parts reach only 71.7 % of lines, because their constant functions run at elaboration and never in simulation. Every test, the 4 known-issue tests among them, adds to the figures, and the figures of ctx_store, timer_wheel, rx_proc and txn will change with their rewrite (they were measured before the timer wheel was split into four modules). No test plan with cover points is written yet. The RTL has one cover property, in the receive processor, and it is hit. |
 | mutants | `make mutants` runs the 11 rows of common, rue, loss and tx_sched: 10 killed and M10 proved equivalent by eqy. The 17 rows of ctx_store, timer_wheel, rx_proc and txn were not run again while that RTL is rewritten and keep their last results, and the 2 register rows (M02, M11) have not run, because the top-level tests they need do not all pass. |
