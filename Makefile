@@ -28,7 +28,7 @@ FOR_EACH_BUILD = index=0; for build in $(BUILDS); do \
 	if [ -f rtl/$$list ]; then list=rtl/$$list; fi; \
 	log=$$top-$$index;
 
-.PHONY: lint elab test model formal coverage mutants synth
+.PHONY: lint elab test model formal coverage mutants synth pnr
 
 lint:
 	@mkdir -p build/lint
@@ -117,6 +117,13 @@ SYNTH_TOPS ?= isz_transport_c256 isz_transport
 synth:
 	@failed=0; for top in $(SYNTH_TOPS); do bash syn/synth.sh $$top || failed=$$((failed + 1)); done; \
 	echo "synth: $(words $(SYNTH_TOPS)) builds, $$failed failed"; exit $$((failed != 0))
+
+# Layouts of the units at 256 connections, each a top module with its file list in syn/ or rtl/
+PNR_TOPS ?= isz_timer_wheel_c256 isz_rate_port isz_regs_c256 isz_rue isz_tx_sched_c256 isz_ctx_store_c256
+
+pnr:
+	@failed=0; for top in $(PNR_TOPS); do bash syn/pnr.sh $$top || failed=$$((failed + 1)); done; \
+	echo "pnr: $(words $(PNR_TOPS)) layouts, $$failed failed"; exit $$((failed != 0))
 
 # Planted faults of the units listed in dv/mutants/enabled.txt, each run on a copy of rtl/
 mutants:

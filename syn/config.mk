@@ -36,3 +36,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Allow the reciprocal ROMs of isz_rue (4096 x 15), which Yosys maps to logic.
 # RAMs over 4,096 bits reach the macros through the wrappers, not through this limit.
 export SYNTH_MEMORY_MAX_BITS = 65536
+
+# Layout
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 0
+export SKIP_LAST_GASP = 0

@@ -6,12 +6,9 @@ set io_min_delay 50
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Leave rst_n untimed until placement buffers the reset tree
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_n]]
-
-# Budget data ports
-set_input_delay -clock clk -max $io_max_delay $data_inputs
-set_input_delay -clock clk -min $io_min_delay $data_inputs
+# Budget every port but the clock
+set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+set_input_delay -clock clk -max $io_max_delay $inputs
+set_input_delay -clock clk -min $io_min_delay $inputs
 set_output_delay -clock clk -max $io_max_delay [all_outputs]
 set_output_delay -clock clk -min $io_min_delay [all_outputs]
