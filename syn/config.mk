@@ -39,8 +39,16 @@ export SYNTH_MEMORY_MAX_BITS = 65536
 
 # Layout
 export CORE_UTILIZATION ?= 40
+
+# Size the rate port and the registers for their pins (4,194 and 4,579), because the
+# pins of a block at 40 % would need a die perimeter about 1.5 times as long
+ifneq ($(filter $(SYNTH_TOP),isz_rate_port isz_regs_c256),)
+export CORE_UTILIZATION = 15
+endif
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
 export SKIP_LAST_GASP = 0
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))pnr_hold.tcl
