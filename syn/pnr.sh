@@ -32,10 +32,12 @@ if ! "${flow[@]}" run RUN_SCRIPT="$PWD/syn/pnr_check.tcl" RUN_LOG_NAME_STEM=7_ch
 	exit 1
 fi
 
-# Count router violations in the last DRC report
+# Count router violations in the DRC report, else take the router's last count
 drc=
 if [ -f "$reports/5_route_drc.rpt" ]; then
 	drc=$(grep -c "^violation type" "$reports/5_route_drc.rpt" || true)
+elif [ -f "$logs/5_2_route.log" ]; then
+	drc=$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' "$logs/5_2_route.log" | tail -n 1)
 fi
 
 # Gather the figures and fail on any missing or failed condition
