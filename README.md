@@ -99,7 +99,7 @@ configuration struct.
 | Context-store pipeline model, 1 slice, 2 lines, 3 ports | no error, bounded grant | 23,860,188 states, 187 s, every grant within 16 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs, 37 s | `make formal` |
 | Mutant rows of common, rue, loss and tx_sched | every row killed or proved equivalent | 10 killed, 1 equivalent, 195 to 219 s with 4 jobs | `make mutants` |
-| Layout of the 256-connection units: every net routed, DRC violations, setup and hold slack at WC and BC | all nets routed, 0 violations, no negative slack | not finished: timer wheel, rate port and registers had not finished routing (slack after global routing, registers after the clock tree, +410.68, +802.94 and +904.97 ps setup, +20.76, +21.74 and +20.01 ps hold, over both corners), engine, scheduler and context store not run | `make pnr` |
+| Layout of the 256-connection units: every net routed, DRC violations, setup and hold slack at WC and BC | all nets routed, 0 violations, no negative slack | not met: registers fail global routing with 1,063 overflowed edges, timer wheel and rate port had not finished detailed routing (slack after global routing, registers after the clock tree, +410.68, +802.94 and +904.97 ps setup, +20.76, +21.74 and +20.01 ps hold, over both corners), engine, scheduler and context store not run | `make pnr` |
 | Line and branch coverage of the RTL | 90 % each | 97.6 % of lines (4,172 of 4,273), 97.4 % of branches (1,471 of 1,510), 39 min with 2 workers | `make coverage` |
 
 What each model leaves out is listed in `doc/models.rst`. The protocol model
@@ -127,7 +127,7 @@ Each line is a feature not yet built, a failing test or a missed target.
 | ACK-to-decision target | `test_ack_to_decision` fails: its one data-window sample at full load takes 429 cycles port to port, and the `a_acquire_stable` assertion then stops the run after about 14,900 cycles of load. `test_ack_to_decision_quiet`, with one other connection pair busy, fails too: a data-window ACK reaches the next push in 35 to 160 cycles port to port. |
 | congestion window | A connection set up with `CMD_CWND` of 4 packets sends 96 pushes with none acknowledged, so the congestion window does not limit new data and the congestion-window case of the ACK-to-decision figure cannot be measured (`test_ack_to_decision_quiet`). `test_setup_window` sees the same with `CMD_CWND` of 2 packets, with 12 pushes sent before the first ACK. |
 | context size | The context is 1,843 bits against a budget of about 1,300, so the context SRAM is 3.8 Mbit at 2,048 connections. |
-| synthesis | `make synth` has run on both transport builds (1,160,889 cells at 256 connections, 1,308,445 at 2,048) and on the units, at the WC corner before placement. Every failing path goes through an unbuffered high-fanout driver, up to 6,656 macro pins on one RAM write mask, and with those drivers disabled the worst slack is +267.56 ps and +463.54 ps. `isz_ctx_store` is 457,888 cells because its line RAMs under 4,096 bits are built from cells and each port's release buffer uses 41 register-file macros. Before placement the timer wheel (WNS -5,564 ps at 2,048 connections, none failing at 256) and the scheduler (-3,346 ps) fail on unbuffered high-fanout nets (see `syn/README.rst`). At 1.16 million cells, the 256-connection build is far past what a layout here can take. Since then the scheduler, registers, rate port and rate-update engine keep their large arrays in RAM macros and, synthesized on their own at 256 connections, take 50,414, 14,760, 9,588 and 32,086 cells. With them, and the rest as before the split timer wheel, the 256-connection build is 994,585 cells. The full-size build has not been run again. `make pnr` has not finished on any unit. The timer wheel, rate port and registers reached global routing or detailed routing with no setup or hold violation, and the engine, scheduler and context store were not run (see `syn/README.rst`). |
+| synthesis | `make synth` has run on both transport builds (1,160,889 cells at 256 connections, 1,308,445 at 2,048) and on the units, at the WC corner before placement. Every failing path goes through an unbuffered high-fanout driver, up to 6,656 macro pins on one RAM write mask, and with those drivers disabled the worst slack is +267.56 ps and +463.54 ps. `isz_ctx_store` is 457,888 cells because its line RAMs under 4,096 bits are built from cells and each port's release buffer uses 41 register-file macros. Before placement the timer wheel (WNS -5,564 ps at 2,048 connections, none failing at 256) and the scheduler (-3,346 ps) fail on unbuffered high-fanout nets (see `syn/README.rst`). At 1.16 million cells, the 256-connection build is far past what a layout here can take. Since then the scheduler, registers, rate port and rate-update engine keep their large arrays in RAM macros and, synthesized on their own at 256 connections, take 50,414, 14,760, 9,588 and 32,086 cells. With them, and the rest as before the split timer wheel, the 256-connection build is 994,585 cells. The full-size build has not been run again. `make pnr` has not finished on any unit. The registers fail global routing on local congestion (1,063 overflowed edges), the timer wheel and rate port had not finished detailed routing, all three with no setup or hold violation before detailed routing, and the engine, scheduler and context store were not run (see `syn/README.rst`). |
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot. At 2,944 in a level-1 slot, with re-arms, the cascade falls behind and timers fire late (329 ns when the test stopped on its errors). |
 | reset | `test_reset_both_mid_traffic` and `test_reset_peer_mid_traffic` (`dv/top/test_regs_reset.py`) pass from one random start state, Verilator seed 7. From seeds 1 to 6, `test_regs_random_start` stops at time 0 on an assertion of `isz_rst_sync`, `isz_ctx_lru` or `isz_rue_div`, before the reset has acted. `tb_single` stops in the same way from seeds 2 and 3. Without `+verilator+seed` every run starts from the same state, so the other top-level tests see only that one. |
 | delivery slots | `test_delivery_slot_drops` fails: 20 pushes for one connection in consecutive cycles with `dlv_ready` low stop on the `a_acquire_stable` assertion of the context store's port about 110 cycles later. The same pushes one at a time pass, with 4 dropped as `RX_DROP_NO_SLOT` (`test_delivery_slot_drops_spaced`). |
