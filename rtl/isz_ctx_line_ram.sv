@@ -51,6 +51,15 @@ module isz_ctx_line_ram #(
     end
   end
 
+`ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+`endif
+
   for (genvar s = 0; s < isz_pkg::NUM_SEGS; s++) begin : g_segment
     localparam int LSB = isz_pkg::seg_lsb(s);
     localparam int WIDTH = isz_pkg::seg_width(s);
@@ -102,11 +111,11 @@ module isz_ctx_line_ram #(
 
 `ifndef SYNTHESIS
     a_dirty_read_shared :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !(grant_valid && grant_dirty[s] && writeback_valid && writeback_mask[s]));
 
     a_dirty_read_during_write :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         dirty_re && dirty_we |-> dirty_raddr != release_line);
 `endif
   end
@@ -116,10 +125,10 @@ module isz_ctx_line_ram #(
 
 `ifndef SYNTHESIS
   a_one_grant_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(grant_valid && grant_fill));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(grant_valid && grant_fill));
 
   a_clean_read_during_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       grant_valid && fill_valid |-> grant_line != fill_line);
 `endif
 

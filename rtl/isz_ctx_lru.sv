@@ -42,11 +42,18 @@ module isz_ctx_lru #(
   end
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_victim_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(victim));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(victim));
 
   a_victim_found :
-  assert property (@(posedge clk) disable iff (!rst_n) candidate != '0 |-> victim != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) candidate != '0 |-> victim != '0);
 `endif
 
 endmodule

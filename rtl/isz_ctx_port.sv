@@ -233,46 +233,53 @@ module isz_ctx_port #(
   );
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_acquire_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       acq_valid && !acq_ready |=> acq_valid && $stable(
       acq_conn
   ));
 
   a_release_of_held_lock :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> release_hit);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rel_valid |-> release_hit);
 
   a_release_within_view :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> (rel_mask & ~VIEW) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rel_valid |-> (rel_mask & ~VIEW) == '0);
 
   a_release_one_match :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> $onehot0(release_match));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rel_valid |-> $onehot0(release_match));
 
   a_wait_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_push |-> wait_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wait_push |-> wait_ready);
 
   a_order_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) admit_take |-> order_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) admit_take |-> order_ready);
 
   a_queued_within_slots :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       32'(wait_level) + 32'(order_level) <= MAX_HELD);
 
   a_admit_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) admit_take |-> admit_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) admit_take |-> admit_valid);
 
   a_grant_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_take |-> grant_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) grant_take |-> grant_valid);
 
   a_drain_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_take |-> drain_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drain_take |-> drain_valid);
 
   a_admit_of_waiting_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       admit_take && waiting_valid |-> slot_state[admit_slot] == SLOT_WAIT);
 
   a_grant_of_queued_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       grant_take |-> slot_state[grant_slot] == SLOT_QUEUED);
 `endif
 

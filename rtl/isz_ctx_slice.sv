@@ -523,6 +523,13 @@ module isz_ctx_slice #(
   );
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // Count waiters per line for the queue checks
   logic [LINES-1:0][PORT_W+SLOT_W:0] waiter_count;
 
@@ -539,47 +546,47 @@ module isz_ctx_slice #(
 
   for (genvar i = 0; i < LINES; i++) begin : g_line_check
     a_queue_busy_matches_count :
-    assert property (@(posedge clk) disable iff (!rst_n) queue_busy[i] == (waiter_count[i] != 0));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) queue_busy[i] == (waiter_count[i] != 0));
 
     a_queue_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(waiter_count[i]) <= PORTS * MAX_HELD);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(waiter_count[i]) <= PORTS * MAX_HELD);
 
     a_queue_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n) queue_pop[i] |-> queue_busy[i]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) queue_pop[i] |-> queue_busy[i]);
 
     a_pending_line_has_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         line_state[i] != LINE_READY |-> line_valid[i] && queue_busy[i]);
   end
 
   a_init_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       init_clear || init_read |-> !drain_write_valid && !writeback_go && drain_write_pick == '0);
 
   a_hit_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit_vector));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(hit_vector));
 
   a_drain_by_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       drain_write_valid |-> queue_head[drain_write_line] == {drain_write_port, drain_write_slot});
 
   a_owner_port_exists :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_go |-> 32'(fill_owner.port) < PORTS);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_go |-> 32'(fill_owner.port) < PORTS);
 
   a_one_grant_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_take));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(grant_take));
 
   a_evict_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) evict_push |-> evict_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) evict_push |-> evict_ready);
 
   a_fill_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) evict_pop |-> fill_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) evict_pop |-> fill_ready);
 
   a_misses_fit_in_cache :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(evict_level) + 32'(fill_level) <= LINES);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(evict_level) + 32'(fill_level) <= LINES);
 
   a_fill_of_missing_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       fill_valid |-> line_state[fill_line] == LINE_MISS);
 `endif
 

@@ -223,6 +223,13 @@ module isz_ctx_store #(
   end
 
 `ifndef SYNTHESIS
+  // Check only from the first clock edge in reset, because the state before it is random
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // Track accepted and held connections per port for the checks below
   isz_pkg::conn_t [PORTS-1:0][MAX_HELD-1:0] expect_conn;
   logic           [PORTS-1:0][    SLOT_W:0] expect_count;
@@ -298,19 +305,19 @@ module isz_ctx_store #(
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port_check
     a_ready_after_init :
-    assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !acq_ready[p]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !init_done |-> !acq_ready[p]);
 
     a_grant_in_request_order :
-    assert property (@(posedge clk) disable iff (!rst_n) !order_error[p]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !order_error[p]);
 
     a_release_of_held_lock :
-    assert property (@(posedge clk) disable iff (!rst_n) !release_error[p]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !release_error[p]);
 
     a_single_holder :
-    assert property (@(posedge clk) disable iff (!rst_n) !holder_error[p]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !holder_error[p]);
 
     a_one_source_per_grant :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_sources[p]));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(grant_sources[p]));
   end
 
 `endif

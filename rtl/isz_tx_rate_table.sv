@@ -159,7 +159,7 @@ module isz_tx_rate_table #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) res_valid |-> rate_init_done);
 
   a_no_depart_during_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) depart_valid |-> rate_init_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) depart_valid |-> rate_init_done);
 
   a_no_pace_write_during_sweep :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
