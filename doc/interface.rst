@@ -1053,7 +1053,9 @@ because an earlier request is not yet through. The sender finds the copy by
 ``itt_idx``, ``rsn``, ``attempt`` and ``code``, and sets its retransmit count
 to zero, so waiting does not exhaust it. The copy is then resent no earlier
 than ``rto_min_ns`` after the NACK, and that resend does not decrease the
-congestion window. A NACK that matches no copy in flight is ignored.
+congestion window. Until then the copy is held, and neither RACK nor the
+retransmit timeout counts it as lost. A NACK that matches no copy in flight
+is ignored.
 
 Loss recovery
 ~~~~~~~~~~~~~

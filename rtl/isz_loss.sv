@@ -267,10 +267,12 @@ module isz_loss #(
   logic             cur_received;
   logic             cur_before_rack;
   logic             cur_expired;
+  logic             cur_hold_over;
   t1_t              cur_age;
   logic             judge_received;
   logic             judge_before_rack;
   logic             judge_expired;
+  logic             judge_hold_over;
   t1_t              judge_age;
   itt_t             itt_data;
   ttt_t             ttt_data;
@@ -297,6 +299,7 @@ module isz_loss #(
       .received    (judge_received),
       .before_rack (judge_before_rack),
       .rack_expired(judge_expired),
+      .hold_over   (judge_hold_over),
       .age         (judge_age)
   );
 
@@ -306,6 +309,7 @@ module isz_loss #(
   logic  [$clog2(FREE_DEPTH+1)-1:0] free_level;
   logic                             rto_lost;
   logic                             rack_lost;
+  logic                             hold_lost;
   logic                             lost;
   logic                             popped;
   logic  [              RETX_W-1:0] count_next;
@@ -342,9 +346,12 @@ module isz_loss #(
 
   assign ops_done = todo == '0 && !itt_wait && !ttt_wait;
   assign decide = state == S_WALK && cur_valid && ops_done && !walk_end && free_room;
-  assign rack_lost = !cur_received && cur_before_rack && cur_expired;
-  assign rto_lost = evt.fire && steps == '0 && !cur_received && !rack_lost && cur_age >= rto;
-  assign lost = rack_lost || rto_lost;
+  // A copy refused for order is resent when its hold ends, and never found lost before
+  assign hold_lost = !cur_received && cur.dyn.order_hold && cur_hold_over;
+  assign rack_lost = !cur_received && !cur.dyn.order_hold && cur_before_rack && cur_expired;
+  assign rto_lost = evt.fire && steps == '0 && !cur_received && !cur.dyn.order_hold && !rack_lost &&
+      cur_age >= rto;
+  assign lost = hold_lost || rack_lost || rto_lost;
   assign popped = cur_received || lost;
   assign count_next = &cur.dyn.retx_count ? cur.dyn.retx_count : cur.dyn.retx_count + 1'b1;
   assign exceeded = count_next > params.retx_limit;
@@ -681,18 +688,15 @@ module isz_loss #(
     end
 
     case (state)
-      // Clear the count of the refused copy. Its send time is set back so that the retransmit
-      // timeout, and with it the resend, comes rto_min_ns from now.
+      // Clear the count of the refused copy and hold it until rto_min_ns from now. The send time
+      // keeps the end of the hold, because the refused copy never draws an echo.
       S_NOTE: begin
         if (note_step == 3'd1 && itt_rsp_valid) note_desc_idx <= itt_rsp_rdata.dyn.desc_idx;
         if (note_step == 3'd3 && desc_rsp_valid) begin
           note_entry                <= desc_rsp_rdata;
           note_entry.dyn.retx_count <= '0;
-          note_entry.dyn.send_t1    <= hold_t1 - rto;
-        end
-        if (note_step == 3'd0) begin
-          rto <= (56'(rto_base) << work.snd.rto_backoff) > 56'(32'hffff_ffff) ? 32'hffff_ffff :
-              t1_t'(56'(rto_base) << work.snd.rto_backoff);
+          note_entry.dyn.send_t1    <= hold_t1;
+          note_entry.dyn.order_hold <= 1'b1;
         end
       end
 
@@ -710,6 +714,7 @@ module isz_loss #(
           cur_received    <= judge_received;
           cur_before_rack <= judge_before_rack;
           cur_expired     <= judge_expired;
+          cur_hold_over   <= judge_hold_over;
           cur_age         <= judge_age;
         end
         if (itt_rsp_valid && itt_wait) itt_data <= itt_rsp_rdata;
@@ -747,6 +752,7 @@ module isz_loss #(
             if (rto_lost && work.snd.rto_backoff < MAX_BACKOFF)
               work.snd.rto_backoff <= work.snd.rto_backoff + 1'b1;
             cur_new.dyn.on_retx    <= 1'b1;
+            cur_new.dyn.order_hold <= 1'b0;
             cur_new.dyn.retx_count <= count_next;
             if (exceeded && cur.dyn.resync) begin
               // Stop traffic now and leave the generation bump to the reclaim walk
@@ -777,7 +783,8 @@ module isz_loss #(
         case (finish_step)
           2'd0: begin
             // A walk that freed a received packet has returned the timeout to its base value
-            arm_t1  <= cur.dyn.send_t1 + (cur_before_rack ? t1_t'(rack_sum) :
+            arm_t1  <= cur.dyn.send_t1 + (cur.dyn.order_hold ? '0 :
+                                          cur_before_rack ? t1_t'(rack_sum) :
                                           progress ? t1_t'(rto_base) : rto);
             arm_gap <= t1_t'(params.lost_nack_timeout_ns);
           end

@@ -12,6 +12,7 @@ module isz_loss_judge (
     output logic               received,
     output logic               before_rack,
     output logic               rack_expired,
+    output logic               hold_over,
     output isz_pkg::t1_t       age
 );
 
@@ -49,5 +50,8 @@ module isz_loss_judge (
   assign before_rack = desc.dyn.send_t1 != rack_t1 && t1_before_eq(desc.dyn.send_t1, rack_t1);
   assign rack_expired = t1_before_eq(desc.dyn.send_t1, rack_limit);
   assign age = now_t1 - desc.dyn.send_t1;
+
+  // A copy refused for order carries the end of its hold as its send time
+  assign hold_over = t1_before_eq(desc.dyn.send_t1, now_t1);
 
 endmodule

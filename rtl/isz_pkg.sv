@@ -471,6 +471,7 @@ package isz_pkg;
     logic                resync;
     logic                resync_sent;
     logic                on_retx;
+    logic                order_hold;
   } desc_dyn_t;
 
   typedef struct packed {

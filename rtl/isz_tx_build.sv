@@ -339,6 +339,7 @@ module isz_tx_build #(
     moved                 = build_desc;
     moved.dyn.send_t1     = now_low;
     moved.dyn.on_retx     = 1'b0;
+    moved.dyn.order_hold  = 1'b0;
     moved.dyn.resync_sent = build_desc.dyn.resync;
     moved.next            = '0;
   end

@@ -416,6 +416,38 @@ async def test_single_pull(dut):
     env.model.assert_clean()
 
 
+async def check_order_wait_resends(env, pairs):
+    """Check that no copy refused with NK_ORDER_WAIT is resent sooner than rto_min_ns after
+    the NACK arrived, and return the number of refusals checked."""
+    checked = 0
+    data_types = (lay.PT_PUSH, lay.PT_PULL_REQ, lay.PT_PULL_DATA, lay.PT_RESYNC)
+    for sender, peer in (("a", "b"), ("b", "a")):
+        rto_min = await env.regs[sender].read_ok(reg.RTO_MIN)
+        for a_conn, b_conn, _ in pairs:
+            conn = a_conn if sender == "a" else b_conn
+            arrivals = [n for n in env.wire.flow(sender, conn).nacks if n[0] == lay.NK_ORDER_WAIT]
+            sent = [p for p in env.transmitted[sender]
+                    if p.ptype in data_types and p.header.src_conn == conn]
+            for nack in env.transmitted[peer]:
+                h = nack.header
+                if nack.ptype != lay.PT_NACK or h.nack_kind != lay.NK_ORDER_WAIT or \
+                        h.dst_conn != conn:
+                    continue
+                rx_ns = next((n[4] for n in arrivals if n[1] == h.psn and n[4] >= nack.sent_ns),
+                             None)
+                if rx_ns is None:
+                    continue
+                resend = next((p for p in sent if p.sent_ns > rx_ns and p.header.psn == h.psn and
+                               p.header.req_window == h.req_window and p.ptype == h.code), None)
+                if resend is None:
+                    continue
+                checked += 1
+                gap = resend.sent_ns - rx_ns
+                env.model.check(gap >= rto_min, f"{sender}:{conn} psn {h.psn} resent {gap} ns "
+                                f"after its order-wait NACK, rto_min_ns is {rto_min}")
+    return checked
+
+
 async def push_pull(dut, seed, ordered):
     env = await start_pair(dut, seed=seed)
     rng = random.Random(seed)
@@ -436,6 +468,9 @@ async def push_pull(dut, seed, ordered):
     peak = env.wire.flow("a", pairs[0][0]).data_window_peak
     cocotb.log.info("data window peak %d of %d PSNs", peak, lay.DATA_WINDOW)
     env.model.check(peak >= lay.DATA_WINDOW - 8, f"the data window never filled (peak {peak})")
+    if ordered:
+        refusals = await check_order_wait_resends(env, pairs)
+        cocotb.log.info("%d order-wait refusals and their resends checked", refusals)
     env.model.assert_clean()
 
 

@@ -423,18 +423,38 @@ async def loss_walk_limit_and_retries(dut):
                             dict(st=dict(conn=3, psn=8), dyn=dict(send_t1=t1 + 10))], first=14)
     tb.itt.put(9, st=dict(conn=3, rsn=7), dyn=dict(state=E["ITT_SENT"], desc_idx=idxs[0]))
     tb.set_ctx(3, peer=dict(rcv_base=7, ack_base=7, rcv_bitmap=0b10))
+    nack_ns = tb.now()
     tb.follow_up(3, valid=1, req_window=0, psn=7, rsn=7, itt_idx=9, attempt=0,
                  code=E["PT_PUSH"])
     await tb.settle()
     desc = tb.desc.get(idxs[0])
     assert desc["dyn"]["retx_count"] == 0 and desc["dyn"]["resync"] == 0
-    # The resend is due one retransmit timeout after the new send time, rto_min_ns from the NACK
-    rto = max(tb.params["rto_min_ns"], 0)
-    due = (desc["dyn"]["send_t1"] + rto - tb.now()) % (1 << 32)
-    assert 1500 <= due <= 2000, due
-    assert tb.out["arm"][-1]["conn"] == 3
+    # The copy is held, and its resend is due rto_min_ns after the NACK
+    rto_min = tb.params["rto_min_ns"]
+    due = (desc["dyn"]["send_t1"] - nack_ns) % (1 << 32)
+    cocotb.log.info("order-wait resend due %d ns after the NACK", due)
+    assert desc["dyn"]["order_hold"] == 1
+    assert rto_min <= due <= rto_min + 100, due
+    arm = tb.out["arm"][-1]
+    assert arm["conn"] == 3 and arm["cancel"] == 0
+    assert rto_min <= arm["deadline"] - nack_ns <= rto_min + 100, arm["deadline"] - nack_ns
     ctx = tb.get_ctx(3)
     assert ctx["snd"]["retx"]["valid"] == 0 and ctx["snd"]["send_order"]["head"] == idxs[0]
+
+    cocotb.log.info("order-wait copy is not resent before rto_min_ns")
+    while tb.now() < nack_ns + rto_min // 2:
+        await RisingEdge(dut.clk)
+    tb.follow_up(3)
+    await tb.settle()
+    assert tb.get_ctx(3)["snd"]["retx"]["valid"] == 0
+    while tb.now() < nack_ns + rto_min + 100:
+        await RisingEdge(dut.clk)
+    tb.fire(3)
+    await tb.settle()
+    ctx = tb.get_ctx(3)
+    assert ctx["snd"]["retx"]["valid"] == 1 and ctx["snd"]["retx"]["head"] == idxs[0]
+    assert tb.desc.get(idxs[0])["dyn"]["order_hold"] == 0
+    assert ctx["snd"]["rto_backoff"] == 0
 
 
 @cocotb.test()

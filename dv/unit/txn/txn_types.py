@@ -123,7 +123,8 @@ DESC_STATIC = Struct([("conn", CONN_W), ("ptype", 4), ("psn", 24), ("rsn", 24),
                       ("req_window", 1), ("handle", 48), ("length", 13), ("itt_idx", POOL_W),
                       ("ttt_idx", POOL_W), ("code", 8)])
 DESC_DYN = Struct([("send_t1", 32), ("retx_count", 4), ("attempt", 3), ("retry", 1),
-                   ("resync", 1), ("resync_sent", 1), ("on_retx", 1)])
+                   ("resync", 1), ("resync_sent", 1), ("on_retx", 1),
+                   ("order_hold", 1)])
 DESC = Struct([("st", DESC_STATIC), ("dyn", DESC_DYN), ("next", POOL_W)])
 DESC_GROUPS = [POOL_W, DESC_DYN.width, DESC_STATIC.width]
 
