@@ -915,8 +915,10 @@ bitmaps, and an earlier base leaves the stored state alone. A packet
 descriptor is then freed when the peer reports its PSN received. For an RNR
 retry or a resync of the data window, received is not enough, because the
 first copy already set the received bit. Such a descriptor is freed when the
-peer reports the PSN acknowledged, or when the retry receipt names its PSN
-and attempt, or when a new NACK for the PSN arrives.
+peer reports the PSN acknowledged, or when a NACK or the retry receipt names
+its PSN with the same or a later attempt. A later attempt is sent only after
+this one was answered, so a receipt that has moved on to the next attempt
+still frees the earlier copy.
 
 ULP answers
 ~~~~~~~~~~~

@@ -37,8 +37,10 @@ module isz_loss_judge (
       (rcv_offset[PSN_W-1:DWIN_W-1] == '0 && peer.rcv_bitmap[rcv_offset[DWIN_W-2:0]]);
   assign ack_received = ack_offset[PSN_W-1] ||
       (ack_offset[PSN_W-1:DWIN_W-1] == '0 && peer.ack_bitmap[ack_offset[DWIN_W-2:0]]);
+  // A receipt for a later attempt of the same PSN shows that this attempt was answered
   assign retry_reported = peer.retry_valid && peer.retry_psn == desc.st.psn &&
-      peer.retry_attempt == desc.dyn.attempt;
+      (desc.dyn.resync ? peer.retry_attempt == desc.dyn.attempt :
+                         peer.retry_attempt >= desc.dyn.attempt);
 
   // A retry or resync counts only once acknowledged, because the first copy set the received bit
   always_comb begin

@@ -414,6 +414,25 @@ async def loss_walk_limit_and_retries(dut):
     await tb.settle()
     assert tb.desc_freed[-2:] == idxs
 
+    cocotb.log.info("a receipt for a later attempt frees the earlier retry")
+    idxs = tb.send_list(2, [
+        dict(st=dict(conn=2, psn=6), dyn=dict(send_t1=t1, retry=1, attempt=1)),
+        dict(st=dict(conn=2, psn=6), dyn=dict(send_t1=t1 + 1, retry=1, attempt=2)),
+    ], first=12)
+    tb.set_ctx(2, peer=dict(rcv_base=7, ack_base=6, retry_valid=1, retry_psn=6, retry_attempt=1))
+    tb.follow_up(2)
+    await tb.settle()
+    assert tb.desc_freed[-1] == idxs[0]
+    assert tb.get_ctx(2)["snd"]["send_order"]["head"] == idxs[1]
+    tb.desc.put(idxs[0], st=dict(conn=2, psn=6), dyn=dict(send_t1=t1, retry=1, attempt=1),
+                next=idxs[1])
+    tb.set_ctx(2, snd=dict(send_order=dict(head=idxs[0], tail=idxs[1], valid=1)),
+               peer=dict(retry_attempt=2))
+    freed = len(tb.desc_freed)
+    tb.follow_up(2)
+    await tb.settle()
+    assert tb.desc_freed[freed:] == idxs
+
     cocotb.log.info("order-wait note resets the count")
     now = tb.now()
     t1 = (now - 5000) & 0xFFFFFFFF
