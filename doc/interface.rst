@@ -1036,9 +1036,11 @@ blocked:
   (for a pull, only the blocker is redelivered).
 * A retry of any other request is refused with an ``NK_ORDER_WAIT`` NACK.
 
-The block moves to the next waiting request when the blocker is delivered
-again or closed by a resync, and ends when no request waits. Held requests
-are then delivered.
+A blocker that is delivered again keeps the block while it is with the ULP,
+because the ULP can answer it RNR once more. The block moves to the next
+waiting request when the ULP answers the blocker other than RNR or when a
+resync closes it, and ends when no request waits. Held requests are then
+delivered.
 
 On an ordered connection the ULP must keep its own side of this rule. When
 you answer RNR for a request, you must also answer RNR for every later

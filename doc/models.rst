@@ -165,8 +165,9 @@ except where noted.
   rule stalls the connection for good when a resync closes the RNR'd request
   (``model_rnr_blocker_closed.txt``).
 * A push NACKED for RNR and a pull waiting for redelivery block an ordered
-  connection. The block passes to the next such request when the blocker is
-  delivered again or closed by a resync. A retry of any other request is
+  connection. A blocker delivered again keeps the block until the ULP answers
+  it other than RNR, and the block then passes to the next such request, as
+  it does when a resync closes the blocker. A retry of any other request is
   refused with ORDER-WAIT. A CIE answer does not block.
 * A resync for a held request turns it into a placeholder, which is freed
   when delivery reaches it.

@@ -225,15 +225,21 @@ module isz_txn_held #(
   logic found_any;
   logic blocked_next;
   rsn_t blocked_rsn_next;
+  rsn_t found_low;
   logic held_room;
 
   assign scan_end = state == WALK_SCAN && (scan_step ? scan_last && !scan_switch :
                     !read_want && !entry_valid && !flight_1 && !flight_2);
   assign scan_cut = scan_step && !scan_more && (!scan_last || scan_switch);
   assign found_any = found_valid || (scan_step && found_lower);
-  assign blocked_next = found_any;
+
+  // Keep a block on a blocker that was delivered again. It is with the ULP and no longer waits,
+  // and only its answer or a resync may move the block on, so later RSNs never pass it.
+  assign found_low = scan_step && found_lower ? entry.st.rsn : found_rsn;
+  assign blocked_next = found_any || walk_rcv.rnr_blocked;
   assign blocked_rsn_next = !found_any ? walk_rcv.rnr_blocked_rsn :
-                            scan_step && found_lower ? entry.st.rsn : found_rsn;
+      walk_rcv.rnr_blocked && psn_lt(walk_rcv.rnr_blocked_rsn, found_low) ?
+      walk_rcv.rnr_blocked_rsn : found_low;
   assign held_room = reads + STEP_W'(scan_step) < STEP_W'(WALK_STEPS);
 
   // Decide one held entry

@@ -613,9 +613,16 @@ async def ordered_block_and_held_walk(dut):
     await bench.settle()
     rcv = bench.context(conn)["rcv"]
     assert rcv["rnr_blocked"] and rcv["rnr_blocked_rsn"] == 5 and len(bench.dlv) == delivered
+    # RSN 5 leaves the NACK list for the ULP and RSN 7 is answered, so nothing waits. The block
+    # stays on RSN 5 while it is with the ULP, and a resync that closes it ends the block.
     ctx = bench.context(conn)
     ctx["rcv"]["nack"] = {"head": idx[0], "tail": idx[0], "valid": 1}
     ctx["txn"]["target_rnr_q"] = {"head": 0, "tail": 0, "valid": 0}
+    bench.held_q.append(conn)
+    await bench.settle()
+    rcv = bench.context(conn)["rcv"]
+    assert rcv["rnr_blocked"] and rcv["rnr_blocked_rsn"] == 5 and len(bench.dlv) == delivered
+    rcv["rnr_blocked"] = 0
     bench.held_q.append(conn)
     await bench.settle()
     assert not bench.context(conn)["rcv"]["rnr_blocked"]
@@ -693,6 +700,8 @@ async def held_walk_long_lists(dut):
         entry["dyn"]["state"] = TTT_PULL_QUEUED
         bench.ttt.put(i, entry)
     bench.context(conn)["txn"]["target_rnr_q"] = {"head": 0, "tail": 0, "valid": 0}
+    # A resync closes the blocker at RSN 28, which ends the block at the receive side
+    bench.context(conn)["rcv"]["rnr_blocked"] = 0
     since = bench.cycle
     bench.held_q.append(conn)
     await bench.settle()
@@ -801,6 +810,77 @@ async def rnr_fires(dut):
     assert [d["rsn"] for d in bench.dlv[delivered:]] == [5]
     assert list_order(bench, bench.context(conn)["txn"]["target_rnr_q"], "work_next") == [idx[0]]
     assert bench.arms[-1]["deadline"] & MASK32 == moved
+    assert not bench.errors
+
+
+@cocotb.test()
+async def ordered_blocker_with_ulp(dut):
+    """A blocker delivered again keeps the block until its answer, so a later RSN that waits for
+    redelivery does not reach the ULP ahead of the blocker's next RNR."""
+    bench = Bench(dut, seed=18)
+    await bench.start()
+    conn = 44
+    activate(bench, conn, ordered=True)
+    now = bench.now() & MASK32
+
+    # Push RSN 5 is with the ULP after its retry, pull RSN 6 and push RSN 7 wait
+    idx = build_targets(bench, conn, [
+        {"rsn": 5, "psn": 5},
+        {"rsn": 6, "psn": 6, "op": OP_PULL, "state": TTT_RNR_WAIT, "due": (now - 10) & MASK32,
+         "delay": 1},
+        {"rsn": 7, "psn": 7, "state": TTT_NACKED}], 860)
+    entry = bench.ttt.get(idx[2])
+    entry["dyn"]["nack_kind"] = NK_RNR
+    bench.ttt.put(idx[2], entry)
+    ctx = bench.context(conn)
+    ctx["rcv"]["rnr_blocked"], ctx["rcv"]["rnr_blocked_rsn"] = 1, 5
+    ctx["rcv"]["nack"] = {"head": idx[2], "tail": idx[2], "valid": 1}
+    ctx["txn"]["target_rnr_q"] = {"head": idx[1], "tail": idx[1], "valid": 1}
+    ctx["rcv"]["next_dlv_rsn"] = 8
+
+    def blocked_at():
+        rcv = bench.context(conn)["rcv"]
+        return rcv["rnr_blocked"], rcv["rnr_blocked_rsn"]
+
+    # A walk and a due fire while RSN 5 is with the ULP move nothing
+    bench.held_q.append(conn)
+    await bench.settle()
+    assert blocked_at() == (1, 5), f"block {blocked_at()} while RSN 5 is with the ULP"
+    bench.fire_q.append((conn, TK_RNR))
+    await bench.settle()
+    assert not bench.dlv, f"redelivered {[d['rsn'] for d in bench.dlv]} ahead of RSN 5"
+    cocotb.log.info("block kept at RSN 5 while it is with the ULP")
+
+    # RNR again on RSN 5 keeps the block there
+    bench.rsp_q.append(answer(bench, idx[0], RSP_RNR, delay=1))
+    await bench.settle()
+    assert blocked_at() == (1, 5)
+    assert bench.ttt.get(idx[0])["dyn"]["state"] == TTT_NACKED
+    assert not bench.dlv
+
+    # The next retry of RSN 5 is accepted (the receive side leaves the block) and succeeds
+    rcv = bench.context(conn)["rcv"]
+    order = [n for n in list_order(bench, rcv["nack"], "nack_next") if n != idx[0]]
+    assert order == [idx[2]]
+    rcv["nack"] = {"head": idx[2], "tail": idx[2], "valid": 1}
+    rcv["nack_cursor_valid"] = 0
+    entry = bench.ttt.get(idx[0])
+    entry["dyn"]["state"] = TTT_WITH_ULP
+    bench.ttt.put(idx[0], entry)
+    bench.held_q.append(conn)
+    await bench.settle()
+    assert blocked_at() == (1, 5)
+    bench.rsp_q.append(answer(bench, idx[0], RSP_SUCCESS))
+    await bench.settle()
+    assert blocked_at() == (1, 6), f"block {blocked_at()} after RSN 5 succeeded"
+    cocotb.log.info("block moved to RSN 6 on the answer of RSN 5")
+
+    # The fire after RSN 6 is due redelivers it, and only it
+    await bench.cycles(1500 // 4)
+    bench.fire_q.append((conn, TK_RNR))
+    await bench.settle()
+    assert [(d["rsn"], d["retry"]) for d in bench.dlv] == [(6, 1)]
+    assert blocked_at() == (1, 6)
     assert not bench.errors
 
 
