@@ -514,6 +514,7 @@ module isz_loss #(
       limit_hit     <= 1'b0;
       failed        <= 1'b0;
       cut           <= 1'b0;
+      cut_send      <= 1'b0;
       more          <= 1'b0;
       want_wake     <= 1'b0;
       fetch_pending <= 1'b0;
@@ -540,6 +541,7 @@ module isz_loss #(
         limit_hit <= 1'b0;
         failed <= 1'b0;
         cut <= 1'b0;
+        cut_send <= 1'b0;
         more <= 1'b0;
         want_wake <= 1'b0;
         walk_first <= !pend_evt.note.valid;
@@ -655,6 +657,7 @@ module isz_loss #(
               cw_done     <= 1'b0;
               arm_want    <= 1'b0;
               arm_cancel  <= 1'b0;
+              cut_send    <= cut && !failed && !work.cc.pending;
               if (failed) begin
                 arm_want   <= work.snd.retx_timer_armed;
                 arm_cancel <= 1'b1;
@@ -784,7 +787,6 @@ module isz_loss #(
         if (walk_end && ops_done && !read_out) begin
           // Report a loss to the rate engine, through the retrigger while an event is pending.
           // A copy held after an order-wait NACK is not a loss, so its resend leaves cwnd alone.
-          cut_send <= cut && !failed && !work.cc.pending;
           if (cut && !failed) begin
             work.cc.pending <= 1'b1;
             if (work.cc.pending) begin
