@@ -1079,12 +1079,6 @@ each consecutive expiry up to 64 times, and it returns to the base value on
 an ACK that reports a new packet received. Each resend carries a new T1, so an
 ACK is matched to the copy whose T1 it echoes.
 
-A loss-recovery pass that finds one or more packets lost sends one retransmit
-event to the rate-update engine, which applies the maximum decrease (see
-``once_per_rtt``). While an event of the connection is in flight, the retransmit
-replaces the stored sample and is sent as the retrigger. A copy that was held
-after an order-wait NACK is not lost, so its resend sends no event.
-
 Each resend counts toward the packet's retransmit count. A packet that is
 found lost again after ``retx_limit`` resends has reached the retransmit
 limit. Its transaction completes with ``ST_RETRY_EXHAUSTED`` (for pull data,

@@ -1,5 +1,4 @@
 isz_pkg.sv
-isz_rue_pkg.sv
 isz_loss_pkg.sv
 common/isz_fifo.sv
 isz_loss_judge.sv

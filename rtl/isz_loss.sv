@@ -83,10 +83,6 @@ module isz_loss #(
     output logic                                              reclaim_valid,
     input  logic                                              reclaim_ready,
     output isz_pkg::conn_t                                    reclaim_conn,
-    // Retransmit rate events
-    output logic                                              rue_valid,
-    input  logic                                              rue_ready,
-    output isz_rue_pkg::rue_evt_t                             rue_evt,
     // Counters and error queue
     output isz_pkg::cnt_evt_t                                 cnt,
     output logic                                              errq_valid,
@@ -154,10 +150,6 @@ module isz_loss #(
   logic                    reclaim_push;
   logic                    reclaim_push_ready;
   logic      [LEVEL_W-1:0] reclaim_level;
-  isz_rue_pkg::rue_evt_t   rue_in;
-  logic                    rue_push;
-  logic                    rue_push_ready;
-  logic      [LEVEL_W-1:0] rue_level;
   logic      [        1:0] in_flight;
   logic                    room;
 
@@ -166,7 +158,7 @@ module isz_loss #(
   assign room = init_done && in_flight < 2'd2 &&
       3'(requeue_level) + 3'(in_flight) < 3'(OUT_DEPTH) + 3'(requeue_valid) &&
       2'(wake_level) + in_flight < 2'(OUT_DEPTH) && 2'(arm_level) + in_flight < 2'(OUT_DEPTH) &&
-      2'(reclaim_level) + in_flight < 2'(OUT_DEPTH) && 2'(rue_level) + in_flight < 2'(OUT_DEPTH);
+      2'(reclaim_level) + in_flight < 2'(OUT_DEPTH);
 
   // Prefer re-queued walks, and alternate timer fires with follow-ups. A fire acts on the peer
   // state it finds, so it must not starve the follow-ups that bring newer state.
@@ -244,8 +236,6 @@ module isz_loss #(
   logic             stopped;
   logic             limit_hit;
   logic             failed;
-  logic             cut;
-  logic             cut_send;
   logic             more;
   logic             want_wake;
   logic      [24:0] rack_sum;
@@ -513,8 +503,6 @@ module isz_loss #(
       stopped       <= 1'b0;
       limit_hit     <= 1'b0;
       failed        <= 1'b0;
-      cut           <= 1'b0;
-      cut_send      <= 1'b0;
       more          <= 1'b0;
       want_wake     <= 1'b0;
       fetch_pending <= 1'b0;
@@ -540,8 +528,6 @@ module isz_loss #(
         stopped <= 1'b0;
         limit_hit <= 1'b0;
         failed <= 1'b0;
-        cut <= 1'b0;
-        cut_send <= 1'b0;
         more <= 1'b0;
         want_wake <= 1'b0;
         walk_first <= !pend_evt.note.valid;
@@ -622,7 +608,6 @@ module isz_loss #(
               end else if (lost) begin
                 moved          <= 1'b1;
                 want_wake      <= 1'b1;
-                cut            <= cut || !hold_lost;
                 todo.desc_cur  <= 1'b1;
                 todo.desc_link <= work.snd.retx.valid;
                 if (exceeded && cur.dyn.resync) begin
@@ -657,7 +642,6 @@ module isz_loss #(
               cw_done     <= 1'b0;
               arm_want    <= 1'b0;
               arm_cancel  <= 1'b0;
-              cut_send    <= cut && !failed && !work.cc.pending;
               if (failed) begin
                 arm_want   <= work.snd.retx_timer_armed;
                 arm_cancel <= 1'b1;
@@ -785,18 +769,6 @@ module isz_loss #(
         end
 
         if (walk_end && ops_done && !read_out) begin
-          // Report a loss to the rate engine, through the retrigger while an event is pending.
-          // A copy held after an order-wait NACK is not a loss, so its resend leaves cwnd alone.
-          if (cut && !failed) begin
-            work.cc.pending <= 1'b1;
-            if (work.cc.pending) begin
-              work.cc.retrigger        <= 1'b1;
-              work.cc.sample_kind      <= RUE_RETRANSMIT;
-              work.cc.sample_t1        <= now_t1;
-              work.cc.sample_rx_time   <= now_t1;
-              work.cc.sample_residence <= '0;
-            end
-          end
           if (!failed && !limit_hit) begin
             work.snd.retx_timer_armed <= stopped || trailing;
             if (!stopped && trailing && evt.fire) work.snd.query_pending <= 1'b1;
@@ -843,7 +815,6 @@ module isz_loss #(
       rel_mask[SEG_SND] = 1'b1;
       rel_mask[SEG_TXN] = 1'b1;
       rel_mask[SEG_CTL] = failed;
-      rel_mask[SEG_CC]  = cut && !failed;
     end
   end
 
@@ -857,7 +828,6 @@ module isz_loss #(
   assign wake_in.ack     = 1'b0;
 
   assign arm_push        = rel_valid && active && arm_want;
-  assign rue_push        = rel_valid && active && cut_send;
   assign reclaim_push    = rel_valid && active && failed;
   assign arm_in.id       = {evt.conn, TK_RETX};
   assign arm_in.cancel   = arm_cancel;
@@ -923,31 +893,6 @@ module isz_loss #(
       .level  (reclaim_level)
   );
 
-  always_comb begin
-    rue_in         = '0;
-    rue_in.conn    = evt.conn;
-    rue_in.gen     = work.ctl.gen;
-    rue_in.kind    = RUE_RETRANSMIT;
-    rue_in.t1      = now_t1;
-    rue_in.rx_time = now_t1;
-    rue_in.state   = isz_rue_pkg::cc_state_t'(work.cc.state);
-  end
-
-  isz_fifo #(
-      .T    (isz_rue_pkg::rue_evt_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_rue_out (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(rue_push),
-      .s_ready(rue_push_ready),
-      .s_data (rue_in),
-      .m_valid(rue_valid),
-      .m_ready(rue_ready),
-      .m_data (rue_evt),
-      .level  (rue_level)
-  );
-
   // Counters and error-queue entries
   always_comb begin
     cnt = '0;
@@ -972,8 +917,7 @@ module isz_loss #(
   a_outputs_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!requeue_push || requeue_push_ready) && (!wake_push || wake_push_ready) &&
-      (!arm_push || arm_push_ready) && (!reclaim_push || reclaim_push_ready) &&
-      (!rue_push || rue_push_ready));
+      (!arm_push || arm_push_ready) && (!reclaim_push || reclaim_push_ready));
 
   a_desc_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n)

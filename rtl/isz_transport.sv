@@ -362,13 +362,10 @@ module isz_transport #(
   assign wake[3].ack       = 1'b1;
   assign ack_fire_ready    = wake_ready[3];
 
-  // Rate-update engine and its inputs: receive events, retriggers and retransmits
+  // Rate-update engine and its inputs: receive events and retriggers
   logic                      rx_rue_valid;
   logic                      rx_rue_ready;
   isz_rue_pkg::rue_evt_t     rx_rue_evt;
-  logic                      loss_rue_valid;
-  logic                      loss_rue_ready;
-  isz_rue_pkg::rue_evt_t     loss_rue_evt;
   logic                      retrig_valid;
   logic                      retrig_ready;
   isz_rue_pkg::rue_evt_t     retrig_evt;
@@ -381,13 +378,12 @@ module isz_transport #(
   logic                      rate_room;
   logic                      rate_stale;
 
-  // Give retriggers priority because they are rare and hold no lock. Hold all
+  // Give retriggers priority because they are rare and hold no lock. Hold both
   // back while the rate port could not take every result already in the engine.
-  assign rue_evt_valid  = (rx_rue_valid || retrig_valid || loss_rue_valid) && rate_room;
-  assign rue_evt        = retrig_valid ? retrig_evt : rx_rue_valid ? rx_rue_evt : loss_rue_evt;
-  assign retrig_ready   = rue_evt_ready && rate_room;
-  assign rx_rue_ready   = rue_evt_ready && rate_room && !retrig_valid;
-  assign loss_rue_ready = rue_evt_ready && rate_room && !retrig_valid && !rx_rue_valid;
+  assign rue_evt_valid = (rx_rue_valid || retrig_valid) && rate_room;
+  assign rue_evt       = retrig_valid ? retrig_evt : rx_rue_evt;
+  assign retrig_ready  = rue_evt_ready && rate_room;
+  assign rx_rue_ready  = rue_evt_ready && rate_room && !retrig_valid;
 
   isz_rue u_rue (
       .clk      (clk),
@@ -738,9 +734,6 @@ module isz_transport #(
       .reclaim_valid (reclaim_valid),
       .reclaim_ready (reclaim_ready),
       .reclaim_conn  (reclaim_conn),
-      .rue_valid     (loss_rue_valid),
-      .rue_ready     (loss_rue_ready),
-      .rue_evt       (loss_rue_evt),
       .cnt           (loss_cnt),
       .errq_valid    (errq_valid[1]),
       .errq          (errq[1])

@@ -71,9 +71,6 @@ module tb_loss #(
     output logic reclaim_valid,
     input logic reclaim_ready,
     output isz_pkg::conn_t reclaim_conn,
-    output logic rue_valid,
-    input logic rue_ready,
-    output isz_rue_pkg::rue_evt_t rue_evt,
     output isz_pkg::cnt_evt_t cnt,
     output logic errq_valid,
     output isz_pkg::errq_entry_t errq
@@ -166,9 +163,6 @@ module tb_loss #(
       .reclaim_valid(reclaim_valid),
       .reclaim_ready(reclaim_ready),
       .reclaim_conn(reclaim_conn),
-      .rue_valid(rue_valid),
-      .rue_ready(rue_ready),
-      .rue_evt(rue_evt),
       .cnt(cnt),
       .errq_valid(errq_valid),
       .errq(errq)

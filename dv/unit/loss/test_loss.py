@@ -17,7 +17,7 @@ from common import runner  # noqa: E402
 from harness import CYCLE_NS, SEGMENTS, Pool, merge  # noqa: E402
 from svtypes import Package  # noqa: E402
 
-P = Package("isz_pkg.sv", "isz_rue_pkg.sv", "isz_loss_pkg.sv")
+P = Package("isz_pkg.sv", "isz_loss_pkg.sv")
 T = P.types
 E = P.enums
 START_NS = 1_000_000
@@ -42,7 +42,7 @@ class LossHarness:
         self.cw_pending = None
         self.cw_more = 0
         self.cw_next_rsn = None
-        self.out = {"wake": [], "arm": [], "reclaim": [], "rue": []}
+        self.out = {"wake": [], "arm": [], "reclaim": []}
         self.errq = []
         self.counts = [0] * 16
         self.fu_cycles = []
@@ -63,7 +63,6 @@ class LossHarness:
                      "desc_req_ready", "desc_rsp_valid", "desc_free_ready", "itt_req_ready",
                      "itt_rsp_valid", "ttt_req_ready", "ttt_rsp_valid", "ttt_free_ready",
                      "cw_req_ready", "cw_rsp_valid", "cw_rsp_more", "wake_ready", "reclaim_ready",
-                     "rue_ready",
                      "now",
                      "fu_conn", "fu_note", "fire_conn", "gnt_conn", "gnt_ctx", "desc_rsp_rdata",
                      "itt_rsp_rdata", "ttt_rsp_rdata", "cw_rsp_txn"]:
@@ -162,7 +161,6 @@ class LossHarness:
         dut.wake_ready.value = int(self.chance())
         dut.arm_ready.value = int(self.chance())
         dut.reclaim_ready.value = int(self.chance())
-        dut.rue_ready.value = int(self.chance())
 
     def sample(self):
         dut = self.dut
@@ -213,8 +211,6 @@ class LossHarness:
             self.out["wake"].append(T["wake_t"].unpack(int(dut.wake.value)))
         if int(dut.reclaim_valid.value) and int(dut.reclaim_ready.value):
             self.out["reclaim"].append(int(dut.reclaim_conn.value))
-        if int(dut.rue_valid.value) and int(dut.rue_ready.value):
-            self.out["rue"].append(T["rue_evt_t"].unpack(int(dut.rue_evt.value)))
         if int(dut.arm_valid.value) and int(dut.arm_ready.value):
             arm = T["arm_t"].unpack(int(dut.arm.value))
             arm["conn"], arm["kind"] = arm["id"] >> 2, arm["id"] & 3
@@ -297,22 +293,6 @@ async def loss_rack(dut):
     assert tb.out["wake"] == [dict(conn=1, ack=0)]
     assert tb.out["arm"][-1]["cancel"] == 1
     assert ctx["snd"]["retx_timer_armed"] == 0
-
-    cocotb.log.info("a loss sends one retransmit rate event")
-    assert [(e["conn"], e["kind"]) for e in tb.out["rue"]] == [(1, E["RUE_RETRANSMIT"])]
-    assert ctx["cc"]["pending"] == 1 and ctx["cc"]["retrigger"] == 0
-
-    cocotb.log.info("a loss while a rate event is pending leaves a retransmit retrigger")
-    active(tb, 2, rack_t1=t1 + 10, rack_rtt=1000)
-    tb.set_ctx(2, cc=dict(pending=1, sample_kind=E["RUE_ACK"], sample_acked=3))
-    idxs = tb.send_list(2, [dict(st=dict(conn=2, psn=3), dyn=dict(send_t1=t1)),
-                            dict(st=dict(conn=2, psn=4), dyn=dict(send_t1=t1 + 10))], first=4)
-    tb.set_ctx(2, peer=dict(rcv_base=3, ack_base=3, rcv_bitmap=0b10))
-    tb.follow_up(2)
-    await tb.settle()
-    cc = tb.get_ctx(2)["cc"]
-    assert len(tb.out["rue"]) == 1
-    assert cc["pending"] == 1 and cc["retrigger"] == 1 and cc["sample_kind"] == E["RUE_RETRANSMIT"]
 
 
 @cocotb.test()
@@ -494,8 +474,6 @@ async def loss_walk_limit_and_retries(dut):
     assert ctx["snd"]["retx"]["valid"] == 1 and ctx["snd"]["retx"]["head"] == idxs[0]
     assert tb.desc.get(idxs[0])["dyn"]["order_hold"] == 0
     assert ctx["snd"]["rto_backoff"] == 0
-    assert not [e for e in tb.out["rue"] if e["conn"] == 3], "order-wait resend cut the window"
-    assert ctx["cc"]["pending"] == 0
 
 
 @cocotb.test()
