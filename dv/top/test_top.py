@@ -688,10 +688,7 @@ async def test_full_size_smoke(dut):
 
 SINGLE_TESTS = ["test_register_map"]
 # Known issues: these fail on the design as it stands and are listed in the README
-KNOWN_ISSUES = {
-    "test_push_pull_ordered": "the data window of the ordered connection peaks at 116 of 128 "
-                              "PSNs under order-wait refusals, below the 120 the test needs",
-}
+KNOWN_ISSUES = {}
 
 
 def known(name):
