@@ -936,8 +936,10 @@ bitmaps, and an earlier base leaves the stored state alone. A packet
 descriptor is then freed when the peer reports its PSN received. For an RNR
 retry or a resync of the data window, received is not enough, because the
 first copy already set the received bit. Such a descriptor is freed when the
-peer reports the PSN acknowledged, or when the retry receipt names its PSN
-and attempt, or when a new NACK for the PSN arrives.
+peer reports the PSN acknowledged, or when a NACK or the retry receipt names
+its PSN with the same or a later attempt. A later attempt is sent only after
+this one was answered, so a receipt that has moved on to the next attempt
+still frees the earlier copy.
 
 ULP answers
 ~~~~~~~~~~~
@@ -1055,9 +1057,11 @@ blocked:
   (for a pull, only the blocker is redelivered).
 * A retry of any other request is refused with an ``NK_ORDER_WAIT`` NACK.
 
-The block moves to the next waiting request when the blocker is delivered
-again or closed by a resync, and ends when no request waits. Held requests
-are then delivered.
+A blocker that is delivered again keeps the block while it is with the ULP,
+because the ULP can answer it RNR once more. The block moves to the next
+waiting request when the ULP answers the blocker other than RNR or when a
+resync closes it, and ends when no request waits. Held requests are then
+delivered.
 
 On an ordered connection the ULP must keep its own side of this rule. When
 you answer RNR for a request, you must also answer RNR for every later
@@ -1074,7 +1078,9 @@ because an earlier request is not yet through. The sender finds the copy by
 ``itt_idx``, ``rsn``, ``attempt`` and ``code``, and sets its retransmit count
 to zero, so waiting does not exhaust it. The copy is then resent no earlier
 than ``rto_min_ns`` after the NACK, and that resend does not decrease the
-congestion window. A NACK that matches no copy in flight is ignored.
+congestion window. Until then the copy is held, and neither RACK nor the
+retransmit timeout counts it as lost. A NACK that matches no copy in flight
+is ignored.
 
 Loss recovery
 ~~~~~~~~~~~~~

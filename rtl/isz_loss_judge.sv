@@ -13,6 +13,7 @@ module isz_loss_judge (
     output logic               received,
     output logic               before_rack,
     output logic               rack_expired,
+    output logic               hold_over,
     output isz_pkg::t1_t       age
 );
 
@@ -37,8 +38,10 @@ module isz_loss_judge (
       (rcv_offset[PSN_W-1:DWIN_W-1] == '0 && peer.rcv_bitmap[rcv_offset[DWIN_W-2:0]]);
   assign ack_received = ack_offset[PSN_W-1] ||
       (ack_offset[PSN_W-1:DWIN_W-1] == '0 && peer.ack_bitmap[ack_offset[DWIN_W-2:0]]);
+  // A receipt for a later attempt of the same PSN shows that this attempt was answered
   assign retry_reported = peer.retry_valid && peer.retry_psn == desc.st.psn &&
-      peer.retry_attempt == desc.dyn.attempt;
+      (desc.dyn.resync ? peer.retry_attempt == desc.dyn.attempt :
+                         peer.retry_attempt >= desc.dyn.attempt);
 
   // A retry or resync counts only once acknowledged, because the first copy set the received bit
   always_comb begin
@@ -52,5 +55,8 @@ module isz_loss_judge (
   assign rack_expired = t1_before_eq(desc.dyn.send_t1, rack_limit);
   // A paced packet's T1 can lie a little ahead of now
   assign age = t1_before_eq(desc.dyn.send_t1, now_t1) ? now_t1 - desc.dyn.send_t1 : '0;
+
+  // A copy refused for order carries the end of its hold as its send time
+  assign hold_over = t1_before_eq(desc.dyn.send_t1, now_t1);
 
 endmodule
