@@ -927,6 +927,11 @@ received them. An answer is applied only if its entry is allocated, its tag
 matches and the entry is waiting for an answer. Any other answer is dropped
 and counted (``CNT_STALE_ANSWER``).
 
+Each TTT entry keeps its own tag, which is zero after reset and is stepped by
+one on each allocation of that entry. A stale answer is therefore caught
+unless its entry was allocated exactly a multiple of 256 times while the ULP
+held the answer, in which case it is applied to the new owner.
+
 .. list-table:: Outcome of an answer
    :header-rows: 1
    :widths: 14 86

@@ -240,9 +240,16 @@ TTT        0 rx_proc, 1 txn, 2 tx_sched, 3 loss    0 txn, 1 loss
 =========  ======================================  =====================
 
 Only ``isz_tx_sched`` allocates descriptors, only ``isz_txn`` allocates ITT
-entries and only ``isz_rx_proc`` allocates TTT entries. The TTT allocation
-tag is the low byte of a counter in ``isz_rx_proc`` that counts every TTT
-allocation. A freed TTT entry is written ``TTT_FREE`` in its dynamic group
+entries and only ``isz_rx_proc`` allocates TTT entries.
+
+TTT allocations pass through ``isz_pool_tag``, which gives each entry its own
+8-bit allocation tag. The tags sit in an ``isz_ram_1r1w`` of ``DEPTH`` words,
+cleared by a sweep after reset. The tag of the entry at the free-list head is
+read one cycle after the entry leaves the pool, and the entry and its tag wait
+in a three-place hold buffer until ``isz_rx_proc`` takes them. At the
+allocation the tag plus one is written back, so the next allocation of the
+same entry carries a different tag. The ``level`` seen by ``isz_rx_proc``
+counts the entries in the hold buffer and in the read as free. A freed TTT entry is written ``TTT_FREE`` in its dynamic group
 by the unit that frees it, so a late ULP answer finds it free.
 
 Unit ports

@@ -61,6 +61,7 @@ module isz_rx_proc #(
     input  logic                                             ttt_alloc_valid,
     output logic                                             ttt_alloc_ready,
     input  isz_pkg::pidx_t                                   ttt_alloc_idx,
+    input  isz_pkg::atag_t                                   ttt_alloc_tag,
     input  logic                   [      isz_pkg::POOL_W:0] ttt_level,
     output logic                                             ttt_req_valid,
     input  logic                                             ttt_req_ready,
@@ -493,7 +494,6 @@ module isz_rx_proc #(
   rx_act_t ack_act;
   rx_act_t c_act;
   logic    c_is_ack;
-  atag_t   atag;
 
   assign c_ctx      = slot_ctx[c_slot];
   assign c_itt_need = c_cls.itt_read && c_cls.itt_in_range;
@@ -512,7 +512,7 @@ module isz_rx_proc #(
       .ttt_alloc_valid(ttt_alloc_valid),
       .ttt_alloc_idx  (ttt_alloc_idx),
       .ttt_level      (ttt_level),
-      .atag           (atag),
+      .atag           (ttt_alloc_tag),
       .act            (recv_act)
   );
 
@@ -531,11 +531,6 @@ module isz_rx_proc #(
   assign c_free = !c_valid || c_go;
 
   assign ttt_alloc_ready = c_go && c_act.ttt_take;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) atag <= '0;
-    else if (ttt_alloc_ready && ttt_alloc_valid) atag <= atag + 1'b1;
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -52,6 +52,7 @@ isz_rue_recip_rom.sv
 isz_rue_div.sv
 isz_rue.sv
 isz_pool.sv
+isz_pool_tag.sv
 isz_errq.sv
 isz_regs_axil.sv
 isz_regs.sv

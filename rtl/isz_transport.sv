@@ -82,13 +82,14 @@ module isz_transport #(
   logic desc_init_done;
   logic itt_init_done;
   logic ttt_init_done;
+  logic ttt_tag_init_done;
   logic wheel_init_done;
   logic tx_init_done;
   logic rx_init_done;
   logic init_done;
 
   assign init_done = ctx_init_done && desc_init_done && itt_init_done && ttt_init_done &&
-                     wheel_init_done && tx_init_done && rx_init_done;
+                     ttt_tag_init_done && wheel_init_done && tx_init_done && rx_init_done;
 
   // Parameters
   params_t                params;
@@ -220,9 +221,14 @@ module isz_transport #(
   assign unused_itt_write_rsp = ^{itt_rsp_valid[5], itt_rsp_rdata[5]};
 
   // TTT pool: 0 receive, 1 txn, 2 scheduler, 3 loss recovery; frees 0 txn, 1 loss recovery, 2 receive
+  logic                                ttt_pool_valid;
+  logic                                ttt_pool_ready;
+  pidx_t                               ttt_pool_idx;
+  logic    [POOL_W:0]                  ttt_pool_level;
   logic                                ttt_alloc_valid;
   logic                                ttt_alloc_ready;
   pidx_t                               ttt_alloc_idx;
+  atag_t                               ttt_alloc_tag;
   logic    [POOL_W:0]                  ttt_level;
   logic    [3:0]                       ttt_req_valid;
   logic    [3:0]                       ttt_req_ready;
@@ -247,13 +253,13 @@ module isz_transport #(
       .clk        (clk),
       .rst_n      (rst_sync_n),
       .init_done  (ttt_init_done),
-      .alloc_valid(ttt_alloc_valid),
-      .alloc_ready(ttt_alloc_ready),
-      .alloc_idx  (ttt_alloc_idx),
+      .alloc_valid(ttt_pool_valid),
+      .alloc_ready(ttt_pool_ready),
+      .alloc_idx  (ttt_pool_idx),
       .free_valid (ttt_free_valid),
       .free_ready (ttt_free_ready),
       .free_idx   (ttt_free_idx),
-      .level      (ttt_level),
+      .level      (ttt_pool_level),
       .req_valid  (ttt_req_valid),
       .req_ready  (ttt_req_ready),
       .req_write  (ttt_req_write),
@@ -262,6 +268,24 @@ module isz_transport #(
       .req_wdata  (ttt_req_wdata),
       .rsp_valid  (ttt_rsp_valid),
       .rsp_rdata  (ttt_rsp_rdata)
+  );
+
+  // Tag each TTT allocation with the entry's own generation
+  isz_pool_tag #(
+      .DEPTH(POOL_DEPTH)
+  ) u_ttt_tag (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .init_done  (ttt_tag_init_done),
+      .pool_valid (ttt_pool_valid),
+      .pool_ready (ttt_pool_ready),
+      .pool_idx   (ttt_pool_idx),
+      .pool_level (ttt_pool_level),
+      .alloc_valid(ttt_alloc_valid),
+      .alloc_ready(ttt_alloc_ready),
+      .alloc_idx  (ttt_alloc_idx),
+      .alloc_tag  (ttt_alloc_tag),
+      .level      (ttt_level)
   );
 
   // Timer requests: 0 receive, 1 loss recovery, 2 txn, 3 scheduler
@@ -631,6 +655,7 @@ module isz_transport #(
       .ttt_alloc_valid(ttt_alloc_valid),
       .ttt_alloc_ready(ttt_alloc_ready),
       .ttt_alloc_idx  (ttt_alloc_idx),
+      .ttt_alloc_tag  (ttt_alloc_tag),
       .ttt_level      (ttt_level),
       .ttt_req_valid  (ttt_req_valid[0]),
       .ttt_req_ready  (ttt_req_ready[0]),

@@ -40,6 +40,7 @@ class Pool:
         self.depth = depth
         self.entries = {i: 0 for i in range(depth)}
         self.free = deque(range(depth))
+        self.tags = [0] * depth
         self.rng = rng
         self.ready_rate = ready_rate
         self.responses = {}
@@ -110,7 +111,7 @@ class Harness:
                      "ttt_alloc_valid", "ttt_req_ready", "ttt_rsp_valid", "ttt_free_ready",
                      "itt_req_ready", "itt_rsp_valid", "itw_req_ready"]:
             getattr(dut, name).value = 0
-        for name in ["rx_tdata", "rx_tuser", "gnt_conn", "gnt_ctx", "ttt_alloc_idx", "ttt_level",
+        for name in ["rx_tdata", "rx_tuser", "gnt_conn", "gnt_ctx", "ttt_alloc_idx", "ttt_alloc_tag", "ttt_level",
                      "ttt_rsp_rdata", "itt_rsp_rdata", "now"]:
             getattr(dut, name).value = 0
 
@@ -215,6 +216,7 @@ class Harness:
         dut.itw_req_ready.value = int(self.chance())
         dut.ttt_alloc_valid.value = int(bool(self.ttt.free))
         dut.ttt_alloc_idx.value = self.ttt.free[0] if self.ttt.free else 0
+        dut.ttt_alloc_tag.value = self.ttt.tags[self.ttt.free[0]] if self.ttt.free else 0
         dut.ttt_level.value = len(self.ttt.free)
         dut.ttt_free_ready.value = int(self.chance())
 
@@ -265,7 +267,8 @@ class Harness:
 
         if int(dut.ttt_alloc_ready.value):
             assert self.ttt.free, "TTT taken from an empty pool"
-            self.ttt.free.popleft()
+            taken = self.ttt.free.popleft()
+            self.ttt.tags[taken] = (self.ttt.tags[taken] + 1) & 0xFF
         if int(dut.ttt_free_valid.value) and int(dut.ttt_free_ready.value):
             idx = int(dut.ttt_free_idx.value)
             assert idx not in self.ttt.free, f"TTT {idx} freed twice"
