@@ -24,13 +24,13 @@ Review of the architecture
        entry is reallocated to another connection, and the ULP's late answer
        acknowledges a PSN of the new owner.
      - High
-     - Each delivery carries the TTT index and an allocation tag that
-       changes on every allocation. An answer whose tag differs is dropped
-       and counted.
+     - Each delivery carries the TTT index and the entry's own allocation
+       tag, which changes on each allocation of that entry. An answer whose
+       tag differs is dropped and counted.
      - dv/unit/txn ``teardown_walk`` (unit level, late answers dropped by
-       tag). At the top level test_review ``test_teardown_stale_answer``
-       (known issue) and dv/top/test_lossy.py ``test_teardown_armed``
-       (answers after a teardown in lossy traffic are dropped as stale, and
+       tag) and dv/unit/pool_tag (tag steps per entry). At the top level
+       test_review ``test_teardown_stale_answer`` and dv/top/test_lossy.py
+       ``test_teardown_armed`` (answers after a teardown in lossy traffic are dropped as stale, and
        the connection carries traffic again after a new set-up)
    * - 2
      - A resync overtakes the ULP's answer to the delayed original. The ULP
