@@ -30,8 +30,9 @@ Review of the architecture
      - dv/unit/txn ``teardown_walk`` (unit level, late answers dropped by
        tag) and dv/unit/pool_tag (tag steps per entry). At the top level
        test_review ``test_teardown_stale_answer`` and dv/top/test_lossy.py
-       ``test_teardown_armed`` (answers after a teardown in lossy traffic are dropped as stale, and
-       the connection carries traffic again after a new set-up)
+       ``test_teardown_armed`` (answers after a teardown in lossy traffic
+       are dropped as stale, and the connection carries traffic again after
+       a new set-up)
    * - 2
      - A resync overtakes the ULP's answer to the delayed original. The ULP
        then answers RNR, so the entry is NACKED with no initiator left to
