@@ -921,12 +921,11 @@ module isz_rx_proc #(
   rx_need_t take;
   rx_need_t give;
 
+  // Return the reservations in the cycle the outputs are pushed. Returning them
+  // at the release would count a pushed entry twice while pool writes hold
+  // stage D, and the intake would withdraw an acquire or drop a header.
   assign take = reserve_valid ? reserve : '0;
-  // Return a follow-up place as the follow-up is posted, because the queue level rises then
-  always_comb begin
-    give    = d_done ? d_need : '0;
-    give.fu = d_out && d_need.fu;
-  end
+  assign give = d_out ? d_need : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -971,6 +970,12 @@ module isz_rx_proc #(
       (d_need.fu || fu_merge || reserve_t'(fu_level) + reserved_fu + 1'b1 < reserve_t'(OUT_DEPTH));
 
 `ifndef SYNTHESIS
+  a_acquire_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_valid && !acq_ready |=> acq_valid && $stable(
+      acq_conn
+  ));
+
   a_grant_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) gnt_valid |-> !slot_full[grant_ptr]);
 

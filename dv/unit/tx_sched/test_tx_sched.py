@@ -26,10 +26,22 @@ RTO_MIN_NS = 5000
 PSN_MOD = 1 << 24
 T1_MOD = 1 << 32
 MAX_HELD = 4
+PACE_W = 24
 
 
 def t1_before_eq(a, b):
     return ((b - a) % T1_MOD) < (1 << 31)
+
+
+def cc_state(cwnd, fabric_cwnd=None):
+    """Congestion state as a set-up command writes it."""
+    fabric = cwnd if fabric_cwnd is None else fabric_cwnd
+    return fabric << 104 | cwnd << 80
+
+
+def setup_cwnd(ctx):
+    state = ctx["cc"]["state"]
+    return min(state >> 104 & 0xFFFFFF, state >> 80 & 0xFFFFFF)
 
 
 def log(message):
@@ -88,6 +100,8 @@ class Model:
         self.counts = {CNT_TX_PACKETS: 0, CNT_RETRANSMIT: 0, CNT_NACK_SENT: 0, CNT_RESYNC_SENT: 0}
         self.resyncs_first = []
         self.sent_times = {}
+        self.offer_times = {}
+        self.t1_times = {}
 
     def add_conn(self, conn, ctx):
         self.ctx[conn] = copy.deepcopy(ctx)
@@ -99,6 +113,7 @@ class Model:
         self.data_packets.setdefault(conn, 0)
         self.ack_packets.setdefault(conn, 0)
         self.sent_times.setdefault(conn, [])
+        self.offer_times.setdefault(conn, [])
 
     # Window and rate state
     def data_open(self, conn):
@@ -110,13 +125,18 @@ class Model:
         return (ctx["snd"]["next_req_psn"] - ctx["peer"]["req_base"]) % PSN_MOD < 32
 
     def cwnd_open(self, conn):
-        rate = self.rate[conn]
-        if rate is None or rate["gen"] != self.ctx[conn]["ctl"]["gen"] or rate["paced"]:
-            return True
         ctx = self.ctx[conn]
+        rate = self.rate[conn]
+        if rate is not None and rate["gen"] == ctx["ctl"]["gen"]:
+            if rate["paced"]:
+                return True
+            cwnd = rate["cwnd"]
+        else:
+            # Until the first result, the window written at set-up
+            cwnd = setup_cwnd(ctx)
         in_flight = ((ctx["snd"]["next_psn"] - ctx["peer"]["rcv_base"]) % PSN_MOD
                      - bin(ctx["peer"]["rcv_bitmap"]).count("1"))
-        return in_flight < max(1, rate["cwnd"] // CWND_ONE)
+        return in_flight < max(1, -(-cwnd // CWND_ONE))
 
     def candidate(self, conn):
         if self.pull_q[conn] and self.request_open(conn):
@@ -205,6 +225,8 @@ class Model:
             self.arms[conn] += 1
             snd["retx_timer_armed"] = 1
         self.sent_times[conn].append(self.bench.now)
+        self.offer_times[conn].append(self.bench.header_offered)
+        self.t1_times.setdefault(conn, []).append(t1)
 
     def on_data_packet(self, conn, packet, header):
         now_low = packet["time"] % T1_MOD
@@ -428,6 +450,8 @@ class Bench:
         self.on_grant = {}
         self.paced_due = deque()
         self.paced_late = []
+        self.offered_at = None
+        self.header_offered = None
         self.hold_cycles = []
 
     def fail(self, message):
@@ -476,6 +500,7 @@ class Bench:
     def active_ctx(self, conn, next_psn=None, next_req_psn=None):
         ctx = CTX.blank()
         ctx["ctl"].update(state=CONN_ACTIVE, peer_conn=0x4000 + conn, gen=1)
+        ctx["cc"]["state"] = cc_state(128 * CWND_ONE)
         psn = self.rng.randrange(PSN_MOD) if next_psn is None else next_psn
         req = self.rng.randrange(PSN_MOD) if next_req_psn is None else next_req_psn
         ctx["snd"].update(next_psn=psn, next_req_psn=req)
@@ -722,17 +747,24 @@ class Bench:
         # Pacing times of headers entering the release buffer, for the lateness figure
         out = dut.u_dut.u_out
         if int(out.paced_valid.value):
-            self.paced_due.append(int(out.paced_beat.value) & (T1_MOD - 1))
+            self.paced_due.append(int(out.paced_beat.value) >> (PACE_W + CONN_W) & (T1_MOD - 1))
         if int(out.release_pop.value) and int(out.out_ready.value):
             due = self.paced_due.popleft()
             self.paced_late.append((due, self.now))
 
+        # Time each beat was first offered, the reference of the pacing gaps
+        if int(dut.tx_tvalid.value) and self.offered_at is None:
+            self.offered_at = self.now
         if int(dut.tx_tvalid.value) and int(dut.tx_tready.value):
+            if not self.beats:
+                self.header_offered = self.offered_at
+            self.offered_at = None
             self.beats.append(int(dut.tx_tdata.value))
             self.last_activity = self.cycle
             if int(dut.tx_tlast.value):
                 packet = {"beats": self.beats, "user": int(dut.tx_tuser.value),
-                          "time": self.now, "cycle": self.cycle}
+                          "time": self.now, "cycle": self.cycle,
+                          "offered": self.header_offered}
                 self.beats = []
                 self.packets.append(packet)
                 self.model.on_packet(packet)
@@ -1187,6 +1219,102 @@ async def rate_and_pacing(dut):
                        f"{churn[conn]} cycles into its event")
     bench.check_final(blocked={limited: 1, free: 0, paced: 0, stale: 0})
     bench.finish("rate_and_pacing")
+
+
+@cocotb.test()
+async def setup_window(dut):
+    """Before its first result a connection is held by the window written at set-up."""
+    bench = Bench(dut, seed=414)
+    await bench.start()
+    await bench.wait_init()
+    rng = bench.rng
+    four, part, tiny, mixed, rated = 2, 9, 16, 23, 30
+    setups = {four: cc_state(4 * CWND_ONE), part: cc_state(5 * CWND_ONE // 2),
+              tiny: cc_state(CWND_ONE // 4), mixed: cc_state(6 * CWND_ONE, 3 * CWND_ONE),
+              rated: cc_state(CWND_ONE // 4)}
+    for conn, state in setups.items():
+        ctx = bench.active_ctx(conn)
+        ctx["cc"]["state"] = state
+        pushes = bench.queue_itt(conn, ctx, OP_PUSH, 10, rng.randrange(PSN_MOD))
+        ctx["txn"]["push_q"] = bench.as_list(pushes)
+        bench.add_conn(conn, ctx)
+        bench.model.push_q[conn] = list(pushes)
+
+    # A result of this generation replaces the set-up window
+    bench.result(rated, 1, 3 * CWND_ONE // 2, 0, 0)
+    bench.model.rate[rated] = {"gen": 1, "cwnd": 3 * CWND_ONE // 2, "paced": 0}
+    await bench.run(20)
+    for conn in setups:
+        bench.wake(conn, 0)
+    log("pushes queued under set-up windows of 4, 2.5, 0.25 and 3 packets")
+    await bench.settle(quiet=1000)
+    checks = {four: 4, part: 3, tiny: 1, mixed: 3, rated: 2}
+    for conn, want in checks.items():
+        if bench.model.data_packets[conn] != want:
+            bench.fail(f"conn {conn} sent {bench.model.data_packets[conn]} with nothing "
+                       f"acknowledged, expected {want}")
+
+    # The first result opens the window and wakes the connection
+    for conn in (four, part, tiny):
+        bench.result(conn, 1, 20 * CWND_ONE, 0, 0)
+        bench.model.rate[conn] = {"gen": 1, "cwnd": 20 * CWND_ONE, "paced": 0}
+    log("first results raise the windows to 20 packets")
+    await bench.settle(quiet=1000)
+    for conn in (four, part, tiny):
+        if bench.model.data_packets[conn] != 10:
+            bench.fail(f"conn {conn} sent {bench.model.data_packets[conn]} of 10 after its "
+                       "first result")
+    bench.check_final(blocked={mixed: 1, rated: 1})
+    bench.finish("setup_window")
+
+
+@cocotb.test()
+async def paced_gaps(dut):
+    """Paced headers leave an interval after the previous one left, whatever held it up."""
+    bench = Bench(dut, seed=424)
+    bench.tx_ready_rate = 0.6
+    await bench.start()
+    await bench.wait_init()
+    rng = bench.rng
+    intervals = {3: 90, 12: 150, 21: 333, 38: 64}
+    busy = [5, 14, 27, 44, 51, 60]
+    for conn in list(intervals) + busy:
+        ctx = bench.active_ctx(conn)
+        pushes = bench.queue_itt(conn, ctx, OP_PUSH, 20, rng.randrange(PSN_MOD))
+        ctx["txn"]["push_q"] = bench.as_list(pushes)
+        bench.add_conn(conn, ctx)
+        bench.model.push_q[conn] = list(pushes)
+    for conn, interval in intervals.items():
+        bench.result(conn, 1, CWND_ONE // 2, interval, 1)
+        bench.model.rate[conn] = {"gen": 1, "cwnd": CWND_ONE // 2, "paced": 1}
+    await bench.run(20)
+
+    # Keep the stream busy with unpaced pushes and two-beat ACKs
+    for conn in busy:
+        bench.modify(conn, lambda ctx: ctx["rcv"].update(ack_owed=1), wake_ack=True)
+    for conn in list(intervals) + busy:
+        bench.wake(conn, 0)
+    log("paced connections at 64 to 333 ns share a stalling stream with unpaced pushes")
+    await bench.settle(quiet=2000)
+    worst = {}
+    for conn, interval in intervals.items():
+        times = bench.model.offer_times[conn]
+        if len(times) != 20:
+            bench.fail(f"conn {conn} sent {len(times)} of 20")
+        gaps = [after - before - interval for before, after in zip(times, times[1:])]
+        worst[conn] = (min(gaps), max(gaps)) if gaps else None
+        for index, gap in enumerate(gaps):
+            if gap < 0:
+                bench.fail(f"conn {conn}: packet {index + 1} offered {-gap} ns less than "
+                           f"{interval} ns after the previous one")
+        stamps = bench.model.t1_times.get(conn, [])
+        for index, (before, after) in enumerate(zip(stamps, stamps[1:])):
+            if (after - before) % T1_MOD < interval:
+                bench.fail(f"conn {conn}: packet {index + 1} has a T1 {(after - before) % T1_MOD} "
+                           f"ns after the previous one, below {interval} ns")
+    log(f"gap less interval at the port, ns, min and max per connection: {worst}")
+    bench.check_final()
+    bench.finish("paced_gaps")
 
 
 @cocotb.test()
