@@ -103,8 +103,8 @@ Review of the architecture
        when a new NACK names it. The retransmit timer is armed for the
        lost-NACK timeout while the peer's acknowledged base trails its
        received base.
-     - test_review ``test_rnr_retry_lost``. dv/top/test_lossy.py
-       ``test_rnr_nack_lost_twice`` is a known issue (no NACK query is sent)
+     - test_review ``test_rnr_retry_lost``, dv/top/test_lossy.py
+       ``test_rnr_nack_lost_twice``
    * - 9
      - The window-change path through the rate-update engine and the
        context store, behind the two walks of the same ACK, takes 43 to 53
@@ -113,7 +113,9 @@ Review of the architecture
      - The engine writes the scheduler's rate table directly, and the two
        walks run under one acquire. The budget is 37 cycles for the
        congestion window and 30 for the window.
-     - planned: test_ack_to_decision_latency
+     - dv/top/test_targets.py ``test_ack_to_decision`` and
+       ``test_ack_to_decision_quiet``, both known issues (the target is
+       missed, see the README)
    * - 10
      - Slot rounding and a 30 ns pipeline leave 2 ns for a second connection
        in the same calendar slot, so about 7 % of packets leave more than
@@ -121,7 +123,8 @@ Review of the architecture
      - High
      - Each slot is spliced 40 ns early, and paced headers wait in a
        16-entry release buffer until their pacing time.
-     - planned: test_pacing_p99
+     - dv/top/test_targets.py ``test_pacing``, a known issue (81.1 %
+       within 64 ns), and test_review ``test_paced_ack_delay``
    * - 11
      - Level 0 of the timer wheel spans one level-1 slot, so a level-1 slot
        holding 675 reclaim timers cascades just in time and delays due
@@ -142,13 +145,15 @@ Review of the architecture
      - The context is budgeted at about 1,300 bits, and cache line data is
        held in register-file macros by segment, with only tags and control
        state in flops.
-     - planned: make synth cell report, make pnr at 256 connections
+     - make synth of the context store at 256 connections (68,378 standard
+       cells and 602 macros, over the 60,000 budget). make pnr has not laid
+       out the store
    * - 13
      - The TTT entry needs about 192 bits and the ITT entry about 176 bits,
        not the 128 assumed, and the ITT entry lacked its second link.
      - Medium
      - The pool sizes, SRAM budget and ITT links were corrected.
-     - planned: make synth memory report
+     - make synth memory report of the 256-connection transport
 
 Review of the protocol additions
 --------------------------------
@@ -220,11 +225,12 @@ needed a fix.
        A refused resync is handled the same way.
      - test_review ``test_ordered_loss_behind_rnr``
 
-Review of the reclaim paths
----------------------------
+Review of the landed RTL
+------------------------
 
 These cases were found in the RTL after the first top-level runs. Each is
-fixed in the RTL and covered by a test.
+fixed in the RTL and covered by a test, except where the last column says
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -274,3 +280,108 @@ fixed in the RTL and covered by a test.
        attempt number never repeats.
      - test_reclaim ``test_rnr_retry_limit``, dv/top/test_lossy.py
        ``test_rnr_attempt_wrap``
+   * - 5
+     - A push completes in error and its resync is sent, but the error queue
+       never gets the ``EQ_RESYNC_SENT`` entry that software relies on.
+     - Medium
+     - The scheduler writes the entry on the first send of each resync,
+       through a fourth error-queue source.
+     - dv/top/test_regs_reset.py ``test_error_queue_order``, dv/unit/tx_sched
+   * - 6
+     - Back-to-back headers to one connection exhaust the receive
+       processor's held slots, so resyncs, ACKs and NACKs are dropped as
+       ``RX_DROP_NO_SLOT``, which the specification does not allow.
+     - High
+     - Resyncs, ACKs and NACKs wait with ``rx_tready`` low instead of being
+       dropped, and pull data and resyncs reserve their follow-up place.
+     - dv/top/test_lossy.py ``test_receive_bursts``, dv/unit/rx_proc
+       ``rx_back_to_back``
+   * - 7
+     - Pool reads in the receive processor issue only into an empty next
+       stage, so pull data and NACKs run at half rate.
+     - Medium
+     - Stage B has a spare place, so stage A moves on a registered room, and
+       the receive processor has its own ITT write port.
+     - dv/unit/rx_proc ``test_rx_proc_rate`` (64 pull data in 64 cycles)
+   * - 8
+     - More than about 2,000 timers in one level-1 slot fire late, and the
+       wheel's file is over 900 lines.
+     - Medium
+     - The wheel is split into update, cascade and fire-walk modules, and
+       the fire walk reads its own copies of the links and state. The
+       specification states the sustained load (12 per 32 ns slot and
+       2,816 per level-1 slot).
+     - dv/unit/timer_wheel ``wheel_load_limit``
+   * - 9
+     - A delivery reaches the ULP with the TTT index and the low byte of a
+       global allocation count. With the pool reused in freed order, an
+       entry comes round after exactly 1,024 allocations with the same tag,
+       so a stale answer is applied to the new owner.
+     - High
+     - Each TTT entry keeps its own tag in a RAM beside the free list, and
+       the tag steps on every allocation of that entry.
+     - test_review ``test_teardown_stale_answer``, dv/unit/pool_tag
+   * - 10
+     - Most RTL files switch off ``UNUSEDSIGNAL`` for whole ports, because
+       whole contexts pass where a few fields are used.
+     - Low
+     - Not fixed. The port views of the context store are built but not
+       yet used by the clients, so the waivers stay.
+     - Open, listed in the README
+
+Review of the area change
+-------------------------
+
+After the first synthesis the plan was changed so that client pipelines may
+hold four locks, ports carry views of the context, and line and release data
+sit in register-file macros. The changed plan was reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Two receive events for one connection in consecutive cycles. The
+       first release waits for a write port, the waiter is granted from the
+       line macros without it, and a received bit is lost. The same waiting
+       write can land on a victim's new owner.
+     - Critical
+     - A release is done only when its data is in the line macros. Until
+       then the line stays locked and cannot be a victim. Fills write the
+       clean copy and releases the dirty copy, so a release never waits for
+       a fill, and writes to one line land in order.
+     - dv/unit/ctx_store ``release_meets_fill``, make model (context-store
+       model with parked releases)
+   * - 2
+     - The transmit port requests a connection held by a walk, then the
+       connection an ACK just woke. With grants in port order the woken one
+       waits, and the window chain takes 45 to 53 cycles.
+     - High
+     - Grants keep port order per connection only and carry the client's
+       lock slot. Not built yet: grants still follow each port's request
+       order.
+     - dv/top/test_targets.py ``test_ack_to_decision_quiet``, a known issue
+       (49 to 184 cycles)
+   * - 3
+     - Four ACKs on consecutive cycles each free 8 descriptors, and the walks
+       hold their locks about 30 cycles, past the 8-cycle bound.
+     - High
+     - A walk reserves its free-list and pool RAM steps before it acquires,
+       and does fewer and re-queues when it gets fewer. Not built yet.
+     - dv/top/test_lossy.py ``test_ack_base_jump`` runs ACKs that move the
+       base by up to 26 PSNs. The hold-bound assertion is not written
+   * - 4
+     - The scheduler's rate table keeps the old generation across teardown
+       and set-up, so a rate result of the old connection is written into
+       the new one.
+     - Medium
+     - Each rate-table entry keeps the generation of the result that wrote
+       it, and the transmit decision uses the entry only while that
+       generation equals the context's, which set-up and teardown bump.
+     - dv/top/test_lossy.py ``test_teardown_armed`` (teardown just after an
+       ACK, then set-up and traffic on the same connection)
