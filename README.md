@@ -90,48 +90,52 @@ configuration struct.
 | Timer lateness, 8,192 armed, two level-1 slots of 2,816 at 12 per 32 ns slot | 0 to 128 ns | 0 to 79 ns | `make test` (dv/unit/timer_wheel) |
 | Rate-update error against the float reference | 1 LSB | 1 LSB | `make test` (dv/unit/rue) |
 | Context grant latency, idle: hit, clean miss, dirty miss | | 2, 3, 4 cycles | `make test` (dv/unit/ctx_store) |
-| Context store throughput under thrash, per slice | | 0.74 to 0.77 acquires per cycle | `make test` (dv/unit/ctx_store) |
-| Packets per cycle each way, 2,048 connections, random traffic, two instances | 0.25 over 200,000 cycles | 0.251 TX and 0.254 RX (0.141 and 0.140 data packets) over the first 10,000 cycles, then an assertion stops the run | `make test` (dv/top/test_targets.py) |
-| Departure of paced pushes at 90 Mpps on 2,048 connections, against the interval from the previous departure | 99 % within 64 ns, none early | 73.5 % within 64 ns, p99 1,979 ns late, 1,994 of 5,891 up to 24 ns early | `make test` (dv/top/test_targets.py) |
-| Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, all connections busy | 40 | 429 (one sample, then an assertion stops the run) | `make test` (dv/top/test_targets.py) |
-| Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, one other connection pair busy | 40 | 35 to 160, median 80 (12 samples) | `make test` (dv/top/test_targets.py) |
+| Context store throughput under thrash, per slice | | 0.678 and 0.701 acquires per cycle | `make test` (dv/unit/ctx_store) |
+| Packets per cycle each way, 2,048 connections, random traffic, two instances | 0.25 over 200,000 cycles | 0.219 TX and RX, falling from about 0.25 at the start of the window | `make test` (dv/top/test_targets.py) |
+| Paced pushes at 90 Mpps on 2,048 connections, against the pacing time of the specification | 99 % within 64 ns, none early | 81.1 % within 64 ns, p99 1,097 ns late, none early | `make test` (dv/top/test_targets.py) |
+| Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, all connections busy | 40 | 457 to 488 | `make test` (dv/top/test_targets.py) |
+| The same with one other connection pair busy: window, in flight, cwnd cases | 40 | 49 to 184, 23 to 202, 163 to 166 | `make test` (dv/top/test_targets.py) |
+| Pull data through the receive processor | one per cycle at peak | 64 in 64 cycles | `make test` (dv/unit/rx_proc) |
+| Standard cells of the 256-connection build | 400,000, and 60,000 per unit | 646,189 (receive processor 258,999, transaction sublayer 151,542, context store 68,663, every other unit under 60,000) | `make synth` |
+| Layout of the 256-connection units | every net routed, no DRC violation, no negative slack at WC and BC | not met, see `syn/README.rst` (registers fail global routing, timer wheel and rate port did not finish routing) | `make pnr` |
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 166 s | `make model` |
-| Context-store pipeline model, 1 slice, 2 lines, 3 ports | no error, bounded grant | 23,860,188 states, 187 s, every grant within 16 cycles | `make model` |
-| Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs, 37 s | `make formal` |
-| Mutant rows of common, rue, loss and tx_sched | every row killed or proved equivalent | 10 killed, 1 equivalent, 195 to 219 s with 4 jobs | `make mutants` |
-| Layout of the 256-connection units: every net routed, DRC violations, setup and hold slack at WC and BC | all nets routed, 0 violations, no negative slack | not met: registers fail global routing with 1,063 overflowed edges, timer wheel and rate port had not finished detailed routing (slack after global routing, registers after the clock tree, +410.68, +802.94 and +904.97 ps setup, +20.76, +21.74 and +20.01 ps hold, over both corners), engine, scheduler and context store not run | `make pnr` |
-| Line and branch coverage of the RTL | 90 % each | 97.6 % of lines (4,172 of 4,273), 97.4 % of branches (1,471 of 1,510), 39 min with 2 workers | `make coverage` |
+| Context-store pipeline model, 1 slice, 2 lines, parked releases, 3 acquires per run | no error, bounded grant | 2,067,910 states, 20 s, every grant within 15 cycles | `make model` |
+| Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs | `make formal` |
+| Mutant rows of common, rue, loss and tx_sched | every row killed or proved equivalent | 10 killed, 1 equivalent (M10, eqy) | `make mutants` |
+| Line and branch coverage of the RTL, measured before this round of RTL changes | 90 % each | 97.6 % of lines, 97.4 % of branches | `make coverage` |
 
 What each model leaves out is listed in `doc/models.rst`. The protocol model
 has one initiator and one target on one connection, a fault budget of two
 losses, duplicates or early timeouts per run, no ERROR state, no full windows
-and no teardown. The context-store model has one slice and leaves out reset
-and the init sweep.
+and no teardown. The context-store model has one slice and three acquires a
+run, and leaves out reset and the init sweep.
 
 ## Known issues
 
 Each line is a feature not yet built, a failing test or a missed target.
+Failing tests are marked as known issues in the `KNOWN_ISSUES` table of their
+module and do not fail `make test`.
 
 | area | issue |
 |---|---|
-| ordered delivery | `test_push_pull_ordered` fails: an ordered pull completes with its request length instead of the data length, and refused copies on ordered connections can stall the run. |
-| random traffic | `test_random_mixed` fails: lossless random traffic on 96 connections stalls with transactions open, and some transactions complete retry-exhausted although nothing is lost. |
-| backpressure | `test_backpressure` stays marked as a known issue. It failed on the ordered-connection faults and passed in the last clean-clone run, but it has passed only once so far. |
-| RNR and CIE | `test_answers_rnr_cie` fails: pulls stay open after RNR answers on ordered connections. |
-| init and first access | `test_init_and_first_access` passes its init and first-access checks, then fails when its traffic phase stops on the watchdog with one pull open after NACKs and resends. |
-| lossy network | `dv/top/test_lossy.py` runs both instances through drops, duplicates, reordering and lost-ACK bursts, and the requirements' corner cases. 10 of its 14 tests pass (random traffic with 3 % loss, ACK echo of a retransmission, losses at the edges of a full data window, teardown in lossy traffic and a new set-up, retransmit limit and reclaim, RNR limit with late NACKs, duplicate RNR NACK, pull flood, receive bursts, ACK base jumps). 4 are marked as known issues, because no NACK query is sent while the peer's acknowledged base trails its received base (lost final ACK, RNR NACK lost twice, slow target ULP, random traffic with 8 % loss). The 3 % run passes on its seed, although the same fault can stop it on another draw. PSN wrap is not tested, because PSNs start at zero and no register moves them. |
-| receive bursts | `test_receive_bursts` offers 256 back-to-back headers of each type to one connection, with the ULP taking everything at once. `RX_DROP_NO_SLOT` and `RX_DROP_NO_TTT` stay at zero, because `rx_tready` holds the stream, and one connection takes a header every 8 to 27 cycles (256 pushes in 5,300 cycles, 256 pull data in 2,360). |
-| receive throughput | Pool reads in the receive processor issue only into an empty next stage, which removes a combinational loop through the pool arbiter and halves the rate of pull data and NACKs. |
-| throughput target | `test_throughput` fails: random traffic on 2,048 connections stops on the `a_acquire_stable` assertion of the context store's receive port after about 15,700 cycles, with 0.251 TX and 0.254 RX packets per cycle over the first 10,000 cycles of the window, of which 0.14 are data packets. The 200,000-cycle figure is not yet measured. |
-| pacing target | `test_pacing` fails: at 90 Mpps on 2,048 paced connections 73.5 % of pushes leave within 64 ns of their pacing time (p99 1,979 ns late) and 1,994 of 5,891 leave up to 24 ns early. The run also sees 53 pushes sent again after the peer acknowledged them, and the request port takes 0.200 of the 0.225 requests per cycle offered. |
-| ACK-to-decision target | `test_ack_to_decision` fails: its one data-window sample at full load takes 429 cycles port to port, and the `a_acquire_stable` assertion then stops the run after about 14,900 cycles of load. `test_ack_to_decision_quiet`, with one other connection pair busy, fails too: a data-window ACK reaches the next push in 35 to 160 cycles port to port. |
-| congestion window | A connection set up with `CMD_CWND` of 4 packets sends 96 pushes with none acknowledged, so the congestion window does not limit new data and the congestion-window case of the ACK-to-decision figure cannot be measured (`test_ack_to_decision_quiet`). `test_setup_window` sees the same with `CMD_CWND` of 2 packets, with 12 pushes sent before the first ACK. |
-| context size | The context is 1,843 bits against a budget of about 1,300, so the context SRAM is 3.8 Mbit at 2,048 connections. |
-| synthesis | `make synth` has run on both transport builds (1,160,889 cells at 256 connections, 1,308,445 at 2,048) and on the units, at the WC corner before placement. Every failing path goes through an unbuffered high-fanout driver, up to 6,656 macro pins on one RAM write mask, and with those drivers disabled the worst slack is +267.56 ps and +463.54 ps. `isz_ctx_store` is 457,888 cells because its line RAMs under 4,096 bits are built from cells and each port's release buffer uses 41 register-file macros. Before placement the timer wheel (WNS -5,564 ps at 2,048 connections, none failing at 256) and the scheduler (-3,346 ps) fail on unbuffered high-fanout nets (see `syn/README.rst`). At 1.16 million cells, the 256-connection build is far past what a layout here can take. Since then the scheduler, registers, rate port and rate-update engine keep their large arrays in RAM macros and, synthesized on their own at 256 connections, take 50,414, 14,760, 9,588 and 32,086 cells. With them, and the rest as before the split timer wheel, the 256-connection build is 994,585 cells. The full-size build has not been run again. `make pnr` has not finished on any unit. The registers fail global routing on local congestion (1,063 overflowed edges), the timer wheel and rate port had not finished detailed routing, all three with no setup or hold violation before detailed routing, and the engine, scheduler and context store were not run (see `syn/README.rst`). |
-| timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot. At 2,944 in a level-1 slot, with re-arms, the cascade falls behind and timers fire late (329 ns when the test stopped on its errors). |
-| reset | `test_reset_both_mid_traffic` and `test_reset_peer_mid_traffic` (`dv/top/test_regs_reset.py`) pass from one random start state, Verilator seed 7. Assertions are checked only from the first clock edge in reset, and the synchronized reset is low whenever `rst_n` is low, so `test_regs_random_start` passes from seeds 1 to 4 and 6. From seed 5 it stops at time 0 on `a_victim_found` of `isz_ctx_lru`, because the context store's assertions are still checked at the first clock edge, and any seed can do the same until they are gated like the others. `tb_single` has not been run again from seeds 2 and 3. Without `+verilator+seed` every run starts from the same state, so the other top-level tests see only that one. |
-| delivery slots | `test_delivery_slot_drops` passes: 20 pushes for one connection in consecutive cycles with `dlv_ready` low give 16 deliveries and 4 `RX_DROP_NO_SLOT` drops, as do the same pushes one at a time (`test_delivery_slot_drops_spaced`). |
-| review cases | The second review's cases are built into the RTL (attempt numbers, PSN map, pull credits, retry receipt, order-wait NACK), but only the PSN map has a directed test (`dv/unit/rx_proc`, retry and resync lookup). `test_rnr_retry_limit` (`dv/top/test_reclaim.py`) runs one push to its RNR limit with duplicated and late NACKs. The duplicate-RNR-NACK and pull-flood tests pass, the slow-ULP test is a known issue (see lossy network), and the loss-behind-RNR test is not yet written. |
-| formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (10 k-induction proofs, see `doc/formal.rst`). The RAM wrappers, the reset synchronizer and every unit outside `rtl/common` have no proof, so the context store's lock ownership (at most one holder per connection) is not proved. |
-| coverage | `make coverage` runs outside CI, because it took 39 minutes with 2 workers. Its line figure counts Verilator's line points, which cover statements in `always` blocks and functions and case items, so continuous assignments are counted only through the ternaries they contain, and toggle and expression coverage are not measured. The generated reciprocal table `isz_rue_recip_rom.sv` is left out of the figures, because each of its 4,098 lines is a table entry (3,566 were read). The common parts reach only 71.7 % of lines, because their constant functions run at elaboration and never in simulation. Every test, the 4 known-issue tests among them, adds to the figures, and the figures of ctx_store, timer_wheel, rx_proc and txn will change with their rewrite (they were measured before the timer wheel was split into four modules). No test plan with cover points is written yet. The RTL has one cover property, in the receive processor, and it is hit. |
-| mutants | `make mutants` runs the 11 rows of common, rue, loss and tx_sched: 10 killed and M10 proved equivalent by eqy. The 17 rows of ctx_store, timer_wheel, rx_proc and txn were not run again while that RTL is rewritten and keep their last results, and the 2 register rows (M02, M11) have not run, because the top-level tests they need do not all pass. |
+| throughput target | `test_throughput` fails: 0.219 packets per cycle each way over 200,000 cycles against 0.25, and the drain then finds 63 transactions on a few connections without progress for 41,000 cycles. |
+| pacing target | `test_pacing` fails: 81.1 % of paced pushes within 64 ns of their pacing time, p99 1,097 ns late. The release buffer is first in, first out, so its head waits on its gap while others queue behind it, and timer arms stall the scheduler for 200 to 500 cycles per 5,000 events. |
+| ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail (457 to 488 cycles at full load). A transmit acquire waits behind earlier acquires of busy connections, because the context store grants each port in its request order. Grants in port order per connection only, from the review of the area change, are not built. |
+| cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` and was taken out. |
+| set-up window | `test_setup_window` (`dv/top/test_regs_reset.py`) stays marked. It failed before the set-up window was enforced and has not been rerun on its own since. |
+| spurious resends | Before the first RTT sample, every packet counts as sent before the RACK time when the NIC time is in the half of the range just below a 32-bit wrap, so pushes are resent one reorder window after they leave (53 copies in 13,601 pushes in `test_pacing`). The fix (a zero RACK time means no sample) stalled `test_random_mixed` and was taken out. `loss_no_rack_sample` in `dv/unit/loss` is marked as an expected failure until both are solved. |
+| lossy network | `test_lossy_random_heavy` fails: with 8 % loss two TTT entries of one instance stay allocated at idle. `test_lossy_random` stays marked for an RNR redelivery fault that the held-walk fix should have removed. |
+| descriptor pool wait | `test_descriptor_pool_wait` (`dv/top/test_review.py`) fails: after 1,533 held ACKs are released, descriptors and TTT entries stay allocated at idle (A reads 823 descriptors and 985 TTT entries). |
+| slow ULP after a retry | `test_slow_ulp_rnr_retry` (`dv/top/test_review.py`) stays marked. It failed for lack of NACK queries, which are now sent, and has not been rerun on its own since. |
+| random start | `test_regs_random_start[5]` stays marked. The context store's checks now start only after the first reset, as every other unit's do, and the seed has not been rerun on its own since. |
+| RNR retry receipt | A receipt overwritten by another PSN's before loss recovery reaches an attempt-n descriptor leaves that descriptor to be resent until the peer reports the PSN acknowledged. An order-wait NACK for a copy already on the retransmit list does not hold it. Both were found by reading the RTL and are not simulated. |
+| PSN wrap | The corner case of a loss at the window edge across the 24-bit PSN wrap is not tested, because PSNs start at zero at set-up and no register moves them. Losses at the edges of a full window are tested (`test_window_edge_loss`). |
+| area | The 256-connection build is 646,189 standard cells against 400,000. The receive processor (258,999) and the transaction sublayer (151,542) hold whole contexts in grant slots, FIFOs and flop queues, and wait for the port views of the context store, which are built in the store but not yet used by the clients. The context store is 68,378 cells alone, over its 60,000, and keeps its per-port release buffers in 41 macros each. The context is 1,843 bits against a budget of about 1,300. |
+| timing | Before placement every failing path runs through an unbuffered high-fanout driver (worst -24,066 ps on a RAM write mask in the receive processor at 256 connections). With those drivers disabled the worst slack is +292.99 ps. Hold, the BC corner and placed timing have not run on the transport. |
+| layout | `make pnr` has not laid out any unit to sign-off (see `syn/README.rst`). The registers fail global routing from local congestion, and the timer wheel and rate port were stopped in the detailed router. The rate-update engine, scheduler and context store have not run. |
+| timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot, with re-arms at about one per 4 cycles. At 2,944 in a level-1 slot the cascade falls behind (329 ns late). Its SRAM is about 0.78 Mbit against the plan's 0.6. |
+| walk reservation | Walks do not reserve free-list and pool RAM steps before they acquire, from the review of the area change. The hold-bound assertion for back-to-back ACKs that free 8 or more descriptors is not written. |
+| waivers | Most RTL files switch off `UNUSEDSIGNAL` for whole ports, because whole contexts pass where a few fields are used. They go with the port views. |
+| formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (see `doc/formal.rst`). The context store's lock ownership is not proved. |
+| coverage | `make coverage` runs outside CI (39 minutes with 2 workers) and was measured before this round of RTL changes. Its line figure leaves out continuous assignments, and the generated reciprocal table is excluded. No test plan with cover points is written. |
+| mutants | `make mutants` runs the 11 rows of common, rue, loss and tx_sched. The 17 rows of ctx_store, timer_wheel, rx_proc and txn keep results from before their rewrite and are not in CI, and the 2 register rows have not run. |
