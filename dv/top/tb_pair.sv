@@ -5,6 +5,8 @@ module tb_pair #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic a_hold_reset,
+    input logic b_hold_reset,
     input logic time_load,
     input logic [63:0] time_load_ns,
     input logic a_req_valid,
@@ -111,6 +113,21 @@ module tb_pair #(
 
   assign now_ns = half_ns[64:1];
 
+  // Instance resets
+  // An instance is in reset while rst_n is low or while the testbench holds its own reset.
+  // The holds act only after the first rise of rst_n, so both instance resets start as
+  // rst_n does and see its first falling edge, whatever random values the holds start with.
+  logic holds_armed;
+  logic a_rst_n;
+  logic b_rst_n;
+
+  initial holds_armed = 1'b0;
+
+  always @(posedge rst_n) holds_armed = 1'b1;
+
+  assign a_rst_n = rst_n & ~(a_hold_reset & holds_armed);
+  assign b_rst_n = rst_n & ~(b_hold_reset & holds_armed);
+
   // Handshake flags
   // The testbench reads these through VPI, so nothing in the design uses them.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -145,7 +162,7 @@ module tb_pair #(
       .CFG(CFG)
   ) u_a (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(a_rst_n),
       .now_ns(now_ns),
       .req_valid(a_req_valid),
       .req_ready(a_req_ready),
@@ -197,7 +214,7 @@ module tb_pair #(
       .CFG(CFG)
   ) u_b (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(b_rst_n),
       .now_ns(now_ns),
       .req_valid(b_req_valid),
       .req_ready(b_req_ready),

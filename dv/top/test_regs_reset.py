@@ -1386,9 +1386,9 @@ def run_case(testcase, verilator_seed):
         # Cases of one build run one at a time, because they share its folder
         fcntl.flock(lock, fcntl.LOCK_EX)
         runner.run(
-            "tb_pair_split",
+            "tb_pair",
             "test_regs_reset",
-            top_sources() + [str(HERE / "tb_pair_split.sv")],
+            top_sources() + [str(HERE / "tb_pair.sv")],
             BUILD_NAME,
             testcase=testcase,
             test_dir=str(HERE),

@@ -143,6 +143,9 @@ class Environment:
     async def start(self, start_ns=START_NS, first_access=None):
         """Start the clock and the agents, load NIC time and reset the block."""
         self.dut.rst_n.value = 0
+        if self.pair:
+            self.dut.a_hold_reset.value = 0
+            self.dut.b_hold_reset.value = 0
         self.dut.time_load.value = 1
         self.dut.time_load_ns.value = start_ns
         cocotb.start_soon(Clock(self.dut.clk, 2500, unit="ps").start())
