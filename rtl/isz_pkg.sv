@@ -287,6 +287,27 @@ package isz_pkg;
   localparam int NUM_SEGS = 7;
   typedef logic [NUM_SEGS-1:0] seg_mask_t;
 
+  // Receive port view
+  localparam seg_mask_t VIEW_RX = '1;
+
+  // Transmit port view
+  localparam seg_mask_t VIEW_TX = '1;
+
+  // Timer port view
+  localparam seg_mask_t VIEW_TIMER = '1;
+
+  // Rate port view
+  localparam seg_mask_t VIEW_RATE = '1;
+
+  // ULP port view
+  localparam seg_mask_t VIEW_ULP = '1;
+
+  // Configuration port view
+  localparam seg_mask_t VIEW_CFG = '1;
+
+  // Views in port order
+  localparam seg_mask_t [NUM_CTX_PORTS-1:0] CTX_VIEWS = {VIEW_CFG, VIEW_ULP, VIEW_RATE, VIEW_TIMER, VIEW_TX, VIEW_RX};
+
   typedef struct packed {
     pidx_t head;
     pidx_t tail;

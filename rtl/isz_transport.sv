@@ -108,7 +108,8 @@ module isz_transport #(
   ctx_t      [NUM_CTX_PORTS-1:0] rel_ctx;
 
   isz_ctx_store #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .VIEWS(CTX_VIEWS)
   ) u_ctx_store (
       .clk      (clk),
       .rst_n    (rst_sync_n),
