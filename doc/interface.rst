@@ -43,7 +43,8 @@ interval you program must be below 2\ :sup:`31` ns. ``now_ns`` must never go
 backwards. It advances with real time, and the times in this document are
 measured on it.
 
-At set-up the PSNs, bases and RSNs of the connection start at zero.
+At set-up the RSNs of the connection start at zero, and its PSNs and window
+bases start at the values you stage (see `Initial PSNs`_).
 
 Parameters and configuration
 ----------------------------
@@ -1678,6 +1679,23 @@ connection's state.
      - ``RES_REQ_BASE``
      - RO
      - [23:0] own received base, request window
+   * - 0x0150
+     - ``CMD_SEND_PSN``
+     - RW
+     - [23:0] initial send PSN, data window
+   * - 0x0154
+     - ``CMD_SEND_REQ_PSN``
+     - RW
+     - [23:0] initial send PSN, request window
+   * - 0x0158
+     - ``CMD_RECV_PSN``
+     - RW
+     - [23:0] initial receive PSN, data window (the peer's initial send PSN)
+   * - 0x015C
+     - ``CMD_RECV_REQ_PSN``
+     - RW
+     - [23:0] initial receive PSN, request window (the peer's initial send
+       PSN of its request window)
    * - 0x0200 to 0x0228
      - Global parameters
      - RW
@@ -1806,7 +1824,8 @@ registers then hold the connection's state after the command.
    * - Set-up
      - 1
      - ``CMD_PEER``, ``CMD_FLAGS``, ``CMD_CWND``, ``CMD_FABRIC_TARGET``,
-       ``CMD_ENDPOINT_TARGET``
+       ``CMD_ENDPOINT_TARGET``, ``CMD_SEND_PSN``, ``CMD_SEND_REQ_PSN``,
+       ``CMD_RECV_PSN``, ``CMD_RECV_REQ_PSN``
      - The connection is not IDLE
    * - Modify
      - 2
@@ -1827,6 +1846,41 @@ SLVERR. It sets ``COMMAND.ERROR`` unless it was refused for BUSY. An accepted
 command clears ``COMMAND.ERROR``. A teardown command finishes when the
 connection has entered RECLAIMING, and the walk then continues on its own.
 Read the connection until it shows IDLE before you set it up again.
+
+Initial PSNs
+~~~~~~~~~~~~
+
+A set-up starts each of the connection's four windows at a staged PSN and
+clears the rest of the context. The result registers then show the values
+below, and every bitmap is zero.
+
+.. list-table:: Context fields set from the staging registers
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Staging register
+     - Fields set at set-up
+   * - ``CMD_SEND_PSN``
+     - Next data PSN, peer received base and peer acknowledged base of the
+       data window (``RES_NEXT_PSN``, ``RES_PEER_RCV_BASE``,
+       ``RES_PEER_ACK_BASE``)
+   * - ``CMD_SEND_REQ_PSN``
+     - Next request PSN and peer received base of the request window
+       (``RES_NEXT_REQ_PSN``, ``RES_PEER_REQ_BASE``)
+   * - ``CMD_RECV_PSN``
+     - Own received base and own acknowledged base of the data window
+       (``RES_RCV_BASE``, ``RES_ACK_BASE``)
+   * - ``CMD_RECV_REQ_PSN``
+     - Own received base of the request window (``RES_REQ_BASE``)
+
+Both ends must agree. The value you give one end's ``CMD_SEND_PSN`` must be
+given to the other end's ``CMD_RECV_PSN``, and likewise for
+``CMD_SEND_REQ_PSN`` and ``CMD_RECV_REQ_PSN``. Otherwise the receiver places
+the first arrivals below or above its window and drops them, and the
+connection makes no progress. Any 24-bit value is
+allowed, and PSNs wrap from 2\ :sup:`24` − 1 to 0. The registers reset to
+zero and keep their values between commands, so a connection set up without
+writing them starts at PSN 0 on both windows.
 
 Error-queue access
 ~~~~~~~~~~~~~~~~~~

@@ -35,6 +35,20 @@
 #define ISZ_CMD_FABRIC_TARGET           0x010Cu
 #define ISZ_CMD_ENDPOINT_TARGET         0x0110u
 
+/* Initial PSNs of a set-up */
+#define ISZ_CMD_SEND_PSN                0x0150u
+#define ISZ_CMD_SEND_PSN_SHIFT          0
+#define ISZ_CMD_SEND_PSN_MASK           0x00FFFFFFu
+#define ISZ_CMD_SEND_REQ_PSN            0x0154u
+#define ISZ_CMD_SEND_REQ_PSN_SHIFT      0
+#define ISZ_CMD_SEND_REQ_PSN_MASK       0x00FFFFFFu
+#define ISZ_CMD_RECV_PSN                0x0158u
+#define ISZ_CMD_RECV_PSN_SHIFT          0
+#define ISZ_CMD_RECV_PSN_MASK           0x00FFFFFFu
+#define ISZ_CMD_RECV_REQ_PSN            0x015Cu
+#define ISZ_CMD_RECV_REQ_PSN_SHIFT      0
+#define ISZ_CMD_RECV_REQ_PSN_MASK       0x00FFFFFFu
+
 /* Connection command */
 #define ISZ_COMMAND                     0x0114u
 #define ISZ_COMMAND_OPCODE_SHIFT        0

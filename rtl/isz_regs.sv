@@ -90,6 +90,10 @@ module isz_regs #(
   localparam logic [15:0] A_RES_RCV_BASE = 16'h0138;
   localparam logic [15:0] A_RES_ACK_BASE = 16'h013C;
   localparam logic [15:0] A_RES_REQ_BASE = 16'h0140;
+  localparam logic [15:0] A_CMD_SEND_PSN = 16'h0150;
+  localparam logic [15:0] A_CMD_SEND_REQ_PSN = 16'h0154;
+  localparam logic [15:0] A_CMD_RECV_PSN = 16'h0158;
+  localparam logic [15:0] A_CMD_RECV_REQ_PSN = 16'h015C;
   localparam logic [15:0] A_PARAM_BASE = 16'h0200;
   localparam logic [15:0] A_RUE_BASE = 16'h0300;
   localparam logic [15:0] A_RUE_END = 16'h0400;
@@ -173,6 +177,10 @@ module isz_regs #(
     return result;
   endfunction
 
+  function automatic psn_t merge_psn(psn_t old, logic [31:0] data, logic [3:0] strb);
+    return psn_t'(merge({8'b0, old}, data, strb));
+  endfunction
+
   function automatic logic [NUM_PARAMS-1:0][31:0] param_defaults();
     logic [NUM_PARAMS-1:0][31:0] words;
     words[0]  = 32'd8;
@@ -218,6 +226,10 @@ module isz_regs #(
   logic [31:0]                 cmd_cwnd;
   logic [31:0]                 cmd_fabric;
   logic [31:0]                 cmd_endpoint;
+  psn_t                        cmd_send_psn;
+  psn_t                        cmd_send_req_psn;
+  psn_t                        cmd_recv_psn;
+  psn_t                        cmd_recv_req_psn;
   logic                        irq_enable;
   logic [NUM_PARAMS-1:0][31:0] param_word;
   logic [RUE_WORDS-1:0][31:0]  rue_word;
@@ -256,7 +268,8 @@ module isz_regs #(
       A_ID, A_VERSION, A_CONFIG, A_STATUS, A_CONTROL, A_CMD_PEER, A_CMD_FLAGS, A_CMD_CWND,
       A_CMD_FABRIC, A_CMD_ENDPOINT, A_COMMAND, A_RES_CTL, A_RES_NEXT_PSN, A_RES_NEXT_REQ_PSN,
       A_RES_PEER_RCV, A_RES_PEER_ACK, A_RES_PEER_REQ, A_RES_RCV_BASE, A_RES_ACK_BASE,
-      A_RES_REQ_BASE, A_DESC_LEVEL, A_ITT_LEVEL, A_TTT_LEVEL, A_ERRQ_COUNT, A_ERRQ_CTRL,
+      A_RES_REQ_BASE, A_CMD_SEND_PSN, A_CMD_SEND_REQ_PSN, A_CMD_RECV_PSN, A_CMD_RECV_REQ_PSN,
+      A_DESC_LEVEL, A_ITT_LEVEL, A_TTT_LEVEL, A_ERRQ_COUNT, A_ERRQ_CTRL,
       A_ERRQ_POP, A_ERRQ_DATA0, A_ERRQ_DATA1, A_ERRQ_DATA2, A_ERRQ_DATA3:
       return 1'b1;
       default: return 1'b0;
@@ -344,7 +357,17 @@ module isz_regs #(
         new_ctx.ctl.gen       = gnt_ctx.ctl.gen + 1'b1;
         new_ctx.cc.state      = isz_rue_pkg::cc_setup(
             cwnd_t'(cmd_cwnd), isz_rue_pkg::target_t'(cmd_fabric), isz_rue_pkg::target_t'(cmd_endpoint));
-        new_mask              = '1;
+
+        // Start both windows at the staged PSNs
+        new_ctx.snd.next_psn      = cmd_send_psn;
+        new_ctx.peer.rcv_base     = cmd_send_psn;
+        new_ctx.peer.ack_base     = cmd_send_psn;
+        new_ctx.snd.next_req_psn  = cmd_send_req_psn;
+        new_ctx.peer.req_base     = cmd_send_req_psn;
+        new_ctx.rwin.rcv_base     = cmd_recv_psn;
+        new_ctx.rwin.ack_base     = cmd_recv_psn;
+        new_ctx.rwin.req_base     = cmd_recv_req_psn;
+        new_mask                  = '1;
       end
       OPC_MODIFY: begin
         refuse           = (gnt_ctx.ctl.state != CONN_ACTIVE);
@@ -364,7 +387,7 @@ module isz_regs #(
     if (refuse) new_mask = '0;
   end
 
-  // Show the context as the command leaves it, cleared by a setup
+  // Show the context as the command leaves it
   assign setup_done = (cmd_opcode == OPC_SETUP) && !refuse;
 
   always_comb begin
@@ -377,7 +400,16 @@ module isz_regs #(
     result_next.rcv_base      = gnt_ctx.rwin.rcv_base;
     result_next.ack_base      = gnt_ctx.rwin.ack_base;
     result_next.req_base      = gnt_ctx.rwin.req_base;
-    if (setup_done) result_next = '{ctl: new_ctx.ctl, default: '0};
+    if (setup_done) begin
+      result_next.next_psn      = new_ctx.snd.next_psn;
+      result_next.next_req_psn  = new_ctx.snd.next_req_psn;
+      result_next.peer_rcv_base = new_ctx.peer.rcv_base;
+      result_next.peer_ack_base = new_ctx.peer.ack_base;
+      result_next.peer_req_base = new_ctx.peer.req_base;
+      result_next.rcv_base      = new_ctx.rwin.rcv_base;
+      result_next.ack_base      = new_ctx.rwin.ack_base;
+      result_next.req_base      = new_ctx.rwin.req_base;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -465,14 +497,18 @@ module isz_regs #(
   // Register writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_peer     <= '0;
-      cmd_ordered  <= 1'b0;
-      cmd_cwnd     <= '0;
-      cmd_fabric   <= '0;
-      cmd_endpoint <= '0;
-      irq_enable   <= 1'b0;
-      param_word   <= param_defaults();
-      rue_word     <= (RUE_WORDS * 32)'(isz_rue_pkg::RUE_PARAM_DEFAULT);
+      cmd_peer         <= '0;
+      cmd_ordered      <= 1'b0;
+      cmd_cwnd         <= '0;
+      cmd_fabric       <= '0;
+      cmd_endpoint     <= '0;
+      cmd_send_psn     <= '0;
+      cmd_send_req_psn <= '0;
+      cmd_recv_psn     <= '0;
+      cmd_recv_req_psn <= '0;
+      irq_enable       <= 1'b0;
+      param_word       <= param_defaults();
+      rue_word         <= (RUE_WORDS * 32)'(isz_rue_pkg::RUE_PARAM_DEFAULT);
     end else if (wr_valid) begin
       case ({wr_addr[15:2], 2'b00})
         A_CMD_PEER:     cmd_peer <= 16'(merge({16'b0, cmd_peer}, wr_data, wr_strb));
@@ -480,6 +516,10 @@ module isz_regs #(
         A_CMD_CWND:     cmd_cwnd <= merge(cmd_cwnd, wr_data, wr_strb) & CWND_MASK;
         A_CMD_FABRIC:   cmd_fabric <= merge(cmd_fabric, wr_data, wr_strb) & TARGET_MASK;
         A_CMD_ENDPOINT: cmd_endpoint <= merge(cmd_endpoint, wr_data, wr_strb) & TARGET_MASK;
+        A_CMD_SEND_PSN:     cmd_send_psn <= merge_psn(cmd_send_psn, wr_data, wr_strb);
+        A_CMD_SEND_REQ_PSN: cmd_send_req_psn <= merge_psn(cmd_send_req_psn, wr_data, wr_strb);
+        A_CMD_RECV_PSN:     cmd_recv_psn <= merge_psn(cmd_recv_psn, wr_data, wr_strb);
+        A_CMD_RECV_REQ_PSN: cmd_recv_req_psn <= merge_psn(cmd_recv_req_psn, wr_data, wr_strb);
         A_ERRQ_CTRL:    irq_enable <= wr_strb[0] ? wr_data[0] : irq_enable;
         default: begin
           if (in_params) begin
@@ -557,6 +597,10 @@ module isz_regs #(
         A_RES_RCV_BASE:     rd_data = {8'b0, result.rcv_base};
         A_RES_ACK_BASE:     rd_data = {8'b0, result.ack_base};
         A_RES_REQ_BASE:     rd_data = {8'b0, result.req_base};
+        A_CMD_SEND_PSN:     rd_data = {8'b0, cmd_send_psn};
+        A_CMD_SEND_REQ_PSN: rd_data = {8'b0, cmd_send_req_psn};
+        A_CMD_RECV_PSN:     rd_data = {8'b0, cmd_recv_psn};
+        A_CMD_RECV_REQ_PSN: rd_data = {8'b0, cmd_recv_req_psn};
         A_DESC_LEVEL:       rd_data = 32'(desc_level);
         A_ITT_LEVEL:        rd_data = 32'(itt_level);
         A_TTT_LEVEL:        rd_data = 32'(ttt_level);

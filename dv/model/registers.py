@@ -22,6 +22,10 @@ RES_PEER_REQ_BASE = 0x0134
 RES_RCV_BASE = 0x0138
 RES_ACK_BASE = 0x013C
 RES_REQ_BASE = 0x0140
+CMD_SEND_PSN = 0x0150
+CMD_SEND_REQ_PSN = 0x0154
+CMD_RECV_PSN = 0x0158
+CMD_RECV_REQ_PSN = 0x015C
 ACK_COUNT = 0x0200
 ACK_TIMEOUT = 0x0204
 REORDER_WINDOW = 0x0208
@@ -157,6 +161,10 @@ def register_map(cfg):
         Register(RES_RCV_BASE, "RES_RCV_BASE", "RO", 0, 0),
         Register(RES_ACK_BASE, "RES_ACK_BASE", "RO", 0, 0),
         Register(RES_REQ_BASE, "RES_REQ_BASE", "RO", 0, 0),
+        Register(CMD_SEND_PSN, "CMD_SEND_PSN", "RW", 0, 0xFFFFFF),
+        Register(CMD_SEND_REQ_PSN, "CMD_SEND_REQ_PSN", "RW", 0, 0xFFFFFF),
+        Register(CMD_RECV_PSN, "CMD_RECV_PSN", "RW", 0, 0xFFFFFF),
+        Register(CMD_RECV_REQ_PSN, "CMD_RECV_REQ_PSN", "RW", 0, 0xFFFFFF),
         Register(ACK_COUNT, "ACK_COUNT", "RW", 8, 0xFF),
         Register(ACK_TIMEOUT, "ACK_TIMEOUT", "RW", 2000, 0xFFFFFF),
         Register(REORDER_WINDOW, "REORDER_WINDOW", "RW", 4000, 0xFFFFFF),
@@ -203,7 +211,7 @@ def is_mapped(cfg, offset):
 def unmapped_samples(cfg):
     """Unmapped word offsets, one from each hole of the map and its edges."""
     samples = [
-        0x0014, 0x0080, 0x00FC, 0x0118, 0x011C, 0x0144, 0x01FC, 0x022C, 0x02FC,
+        0x0014, 0x0080, 0x00FC, 0x0118, 0x011C, 0x0144, 0x014C, 0x0160, 0x01FC, 0x022C, 0x02FC,
         0x040C, 0x04FC, 0x050C, 0x0520, 0x05FC, 0x0640, 0x0700, 0x1000, 0x8000, 0xFFFC,
     ]
     for offset in samples:
