@@ -1588,6 +1588,13 @@ The block takes one write and one read at a time. The write response of a
 COMMAND write is returned once the command has been checked against the
 connection's state.
 
+For C software, ``include/isz_regs.h`` gives the offset of every register,
+the shift and mask of every field (``ISZ_<register>_<field>_SHIFT`` and
+``_MASK``, without the field name for a register of one field), the reset
+values of the parameters and the codes of the tables below. The result PSNs,
+the three reserves and the three pool levels share one field each
+(``ISZ_PSN``, ``ISZ_RESERVE`` and ``ISZ_LEVEL``).
+
 .. list-table:: Register map
    :header-rows: 1
    :widths: 10 24 8 58
@@ -1700,11 +1707,30 @@ connection's state.
      - Global parameters
      - RW
      - See the table below
-   * - 0x0300 to 0x03FC
-     - Rate-update parameters
+   * - 0x0300
+     - ``RUE_CWND_MIN``
      - RW
-     - See `Rate-update engine`_. Words past the last defined one read as
-       zero and ignore writes
+     - [23:0] ``cwnd_min``
+   * - 0x0304
+     - ``RUE_CWND_MAX``
+     - RW
+     - [23:0] ``cwnd_max``
+   * - 0x0308
+     - ``RUE_INCREASE``
+     - RW
+     - [15:0] ``additive_increase``, [31:16] ``max_decrease``
+   * - 0x030C
+     - ``RUE_GAIN``
+     - RW
+     - [15:0] ``fabric_gain``, [31:16] ``endpoint_gain``
+   * - 0x0310
+     - ``RUE_FLAGS``
+     - RW
+     - [0] ``once_per_rtt``
+   * - 0x0314 to 0x03FC
+     - Reserved
+     - RW
+     - Read as zero and ignore writes
    * - 0x0400
      - ``DESC_LEVEL``
      - RO
@@ -1738,6 +1764,9 @@ connection's state.
      - ``CNT0`` to ``CNT15``
      - RO
      - Counter *n* at 0x0600 + 4 × *n*
+
+The formats and reset values of the rate-update parameters are given in
+`Rate-update engine`_.
 
 .. list-table:: Global parameters (``params_t``)
    :header-rows: 1

@@ -32,8 +32,14 @@
 #define ISZ_CMD_FLAGS_ORDERED_SHIFT     0
 #define ISZ_CMD_FLAGS_ORDERED_MASK      0x00000001u
 #define ISZ_CMD_CWND                    0x0108u
+#define ISZ_CMD_CWND_SHIFT              0
+#define ISZ_CMD_CWND_MASK               0x00FFFFFFu
 #define ISZ_CMD_FABRIC_TARGET           0x010Cu
+#define ISZ_CMD_FABRIC_TARGET_SHIFT     0
+#define ISZ_CMD_FABRIC_TARGET_MASK      0x00003FFFu
 #define ISZ_CMD_ENDPOINT_TARGET         0x0110u
+#define ISZ_CMD_ENDPOINT_TARGET_SHIFT   0
+#define ISZ_CMD_ENDPOINT_TARGET_MASK    0x00003FFFu
 
 /* Initial PSNs of a set-up */
 #define ISZ_CMD_SEND_PSN                0x0150u
@@ -82,6 +88,7 @@
 #define ISZ_RES_RCV_BASE                0x0138u
 #define ISZ_RES_ACK_BASE                0x013Cu
 #define ISZ_RES_REQ_BASE                0x0140u
+#define ISZ_PSN_SHIFT                   0
 #define ISZ_PSN_MASK                    0x00FFFFFFu
 
 /* Connection states */
@@ -92,24 +99,33 @@
 
 /* Global parameters */
 #define ISZ_ACK_COUNT                   0x0200u
+#define ISZ_ACK_COUNT_SHIFT             0
 #define ISZ_ACK_COUNT_MASK              0x000000FFu
 #define ISZ_ACK_TIMEOUT                 0x0204u
+#define ISZ_ACK_TIMEOUT_SHIFT           0
 #define ISZ_ACK_TIMEOUT_MASK            0x00FFFFFFu
 #define ISZ_REORDER_WINDOW              0x0208u
+#define ISZ_REORDER_WINDOW_SHIFT        0
 #define ISZ_REORDER_WINDOW_MASK         0x00FFFFFFu
 #define ISZ_RTO_MIN                     0x020Cu
+#define ISZ_RTO_MIN_SHIFT               0
 #define ISZ_RTO_MIN_MASK                0x00FFFFFFu
 #define ISZ_PROBE_MIN                   0x0210u
+#define ISZ_PROBE_MIN_SHIFT             0
 #define ISZ_PROBE_MIN_MASK              0x00FFFFFFu
 #define ISZ_RETX_LIMIT                  0x0214u
+#define ISZ_RETX_LIMIT_SHIFT            0
 #define ISZ_RETX_LIMIT_MASK             0x0000000Fu
 #define ISZ_LOST_NACK_TIMEOUT           0x0218u
+#define ISZ_LOST_NACK_TIMEOUT_SHIFT     0
 #define ISZ_LOST_NACK_TIMEOUT_MASK      0x00FFFFFFu
 #define ISZ_RECLAIM_TIMEOUT             0x021Cu
+#define ISZ_RECLAIM_TIMEOUT_SHIFT       0
 #define ISZ_RECLAIM_TIMEOUT_MASK        0xFFFFFFFFu
 #define ISZ_DESC_REQ_RESERVE            0x0220u
 #define ISZ_ITT_PUSH_RESERVE            0x0224u
 #define ISZ_TTT_ORDER_RESERVE           0x0228u
+#define ISZ_RESERVE_SHIFT               0
 #define ISZ_RESERVE_MASK                0x00003FFFu
 
 /* Reset values of the global parameters */
@@ -128,16 +144,44 @@
 /* Rate-update parameters */
 #define ISZ_RUE_BASE                    0x0300u
 #define ISZ_RUE_END                     0x03FCu
+#define ISZ_RUE_CWND_MIN                0x0300u
+#define ISZ_RUE_CWND_MIN_SHIFT          0
+#define ISZ_RUE_CWND_MIN_MASK           0x00FFFFFFu
+#define ISZ_RUE_CWND_MAX                0x0304u
+#define ISZ_RUE_CWND_MAX_SHIFT          0
+#define ISZ_RUE_CWND_MAX_MASK           0x00FFFFFFu
+#define ISZ_RUE_INCREASE                0x0308u
+#define ISZ_RUE_INCREASE_ADDITIVE_SHIFT 0
+#define ISZ_RUE_INCREASE_ADDITIVE_MASK  0x0000FFFFu
+#define ISZ_RUE_INCREASE_MAX_DECREASE_SHIFT 16
+#define ISZ_RUE_INCREASE_MAX_DECREASE_MASK  0xFFFF0000u
+#define ISZ_RUE_GAIN                    0x030Cu
+#define ISZ_RUE_GAIN_FABRIC_SHIFT       0
+#define ISZ_RUE_GAIN_FABRIC_MASK        0x0000FFFFu
+#define ISZ_RUE_GAIN_ENDPOINT_SHIFT     16
+#define ISZ_RUE_GAIN_ENDPOINT_MASK      0xFFFF0000u
+#define ISZ_RUE_FLAGS                   0x0310u
+#define ISZ_RUE_FLAGS_ONCE_PER_RTT_SHIFT 0
+#define ISZ_RUE_FLAGS_ONCE_PER_RTT_MASK 0x00000001u
+
+/* Reset values of the rate-update parameters */
+#define ISZ_RUE_CWND_MIN_RESET          1024u
+#define ISZ_RUE_CWND_MAX_RESET          8388608u
+#define ISZ_RUE_INCREASE_RESET          0x80001000u
+#define ISZ_RUE_GAIN_RESET              0x053E029Fu
+#define ISZ_RUE_FLAGS_RESET             1u
 
 /* Pool levels */
 #define ISZ_DESC_LEVEL                  0x0400u
 #define ISZ_ITT_LEVEL                   0x0404u
 #define ISZ_TTT_LEVEL                   0x0408u
+#define ISZ_LEVEL_SHIFT                 0
 #define ISZ_LEVEL_MASK                  0x00003FFFu
 
 /* Error queue */
 #define ISZ_ERRQ_DEPTH                  64u
 #define ISZ_ERRQ_COUNT                  0x0500u
+#define ISZ_ERRQ_COUNT_SHIFT            0
 #define ISZ_ERRQ_COUNT_MASK             0x0000007Fu
 #define ISZ_ERRQ_CTRL                   0x0504u
 #define ISZ_ERRQ_CTRL_IRQ_ENABLE_SHIFT  0
@@ -153,8 +197,12 @@
 #define ISZ_ERRQ_DATA0_CODE_MASK        0x0000000Fu
 #define ISZ_ERRQ_DATA0_CONN_SHIFT       16
 #define ISZ_ERRQ_DATA0_CONN_MASK        0x07FF0000u
+#define ISZ_ERRQ_DATA1_PSN_SHIFT        0
 #define ISZ_ERRQ_DATA1_PSN_MASK         0x00FFFFFFu
+#define ISZ_ERRQ_DATA2_RSN_SHIFT        0
 #define ISZ_ERRQ_DATA2_RSN_MASK         0x00FFFFFFu
+#define ISZ_ERRQ_DATA3_STAMP_SHIFT      0
+#define ISZ_ERRQ_DATA3_STAMP_MASK       0xFFFFFFFFu
 
 /* Error-queue codes */
 #define ISZ_EQ_RETRY_LIMIT              1u

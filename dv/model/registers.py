@@ -113,6 +113,92 @@ class Register:
 
 
 @dataclass(frozen=True)
+class Field:
+    """A field as the C header names it: ISZ_<register>_<name>_SHIFT and _MASK."""
+    register: str
+    name: str
+    shift: int
+    width: int
+
+    @property
+    def mask(self):
+        return ((1 << self.width) - 1) << self.shift
+
+    @property
+    def prefix(self):
+        return f"ISZ_{self.register}_{self.name}" if self.name else f"ISZ_{self.register}"
+
+
+# A whole-word value has an empty field name
+FIELDS = [
+    Field("VERSION", "MINOR", 0, 16),
+    Field("VERSION", "MAJOR", 16, 16),
+    Field("CONFIG", "CONNS", 0, 16),
+    Field("CONFIG", "POOL", 16, 16),
+    Field("STATUS", "INIT_DONE", 0, 1),
+    Field("CONTROL", "CNT_CLEAR", 0, 1),
+    Field("CMD_PEER", "CONN", 0, 16),
+    Field("CMD_FLAGS", "ORDERED", 0, 1),
+    Field("CMD_CWND", "", 0, 24),
+    Field("CMD_FABRIC_TARGET", "", 0, 14),
+    Field("CMD_ENDPOINT_TARGET", "", 0, 14),
+    Field("COMMAND", "OPCODE", 0, 3),
+    Field("COMMAND", "CONN", 16, 11),
+    Field("COMMAND", "ERROR", 30, 1),
+    Field("COMMAND", "BUSY", 31, 1),
+    Field("RES_CTL", "STATE", 0, 2),
+    Field("RES_CTL", "ORDERED", 4, 1),
+    Field("RES_CTL", "GEN", 8, 8),
+    Field("RES_CTL", "PEER", 16, 16),
+    Field("PSN", "", 0, 24),
+    Field("CMD_SEND_PSN", "", 0, 24),
+    Field("CMD_SEND_REQ_PSN", "", 0, 24),
+    Field("CMD_RECV_PSN", "", 0, 24),
+    Field("CMD_RECV_REQ_PSN", "", 0, 24),
+    Field("ACK_COUNT", "", 0, 8),
+    Field("ACK_TIMEOUT", "", 0, 24),
+    Field("REORDER_WINDOW", "", 0, 24),
+    Field("RTO_MIN", "", 0, 24),
+    Field("PROBE_MIN", "", 0, 24),
+    Field("RETX_LIMIT", "", 0, 4),
+    Field("LOST_NACK_TIMEOUT", "", 0, 24),
+    Field("RECLAIM_TIMEOUT", "", 0, 32),
+    Field("RESERVE", "", 0, 14),
+    Field("RUE_CWND_MIN", "", 0, 24),
+    Field("RUE_CWND_MAX", "", 0, 24),
+    Field("RUE_INCREASE", "ADDITIVE", 0, 16),
+    Field("RUE_INCREASE", "MAX_DECREASE", 16, 16),
+    Field("RUE_GAIN", "FABRIC", 0, 16),
+    Field("RUE_GAIN", "ENDPOINT", 16, 16),
+    Field("RUE_FLAGS", "ONCE_PER_RTT", 0, 1),
+    Field("LEVEL", "", 0, 14),
+    Field("ERRQ_COUNT", "", 0, 7),
+    Field("ERRQ_CTRL", "IRQ_ENABLE", 0, 1),
+    Field("ERRQ_CTRL", "OVERFLOW", 1, 1),
+    Field("ERRQ_DATA0", "CODE", 0, 4),
+    Field("ERRQ_DATA0", "CONN", 16, 11),
+    Field("ERRQ_DATA1", "PSN", 0, 24),
+    Field("ERRQ_DATA2", "RSN", 0, 24),
+    Field("ERRQ_DATA3", "STAMP", 0, 32),
+]
+
+# Registers whose field the header gives once for the group
+SHARED_FIELD = {
+    "RES_NEXT_PSN": "PSN", "RES_NEXT_REQ_PSN": "PSN", "RES_PEER_RCV_BASE": "PSN",
+    "RES_PEER_ACK_BASE": "PSN", "RES_PEER_REQ_BASE": "PSN", "RES_RCV_BASE": "PSN",
+    "RES_ACK_BASE": "PSN", "RES_REQ_BASE": "PSN",
+    "DESC_REQ_RESERVE": "RESERVE", "ITT_PUSH_RESERVE": "RESERVE", "TTT_ORDER_RESERVE": "RESERVE",
+    "DESC_LEVEL": "LEVEL", "ITT_LEVEL": "LEVEL", "TTT_LEVEL": "LEVEL",
+}
+
+
+def fields_of(name):
+    """The fields of one register, by its name in the register map."""
+    group = SHARED_FIELD.get(name, name)
+    return [f for f in FIELDS if f.register == group]
+
+
+@dataclass(frozen=True)
 class Config:
     conns: int
 

@@ -321,18 +321,26 @@ def header_mismatches():
             problems.append(f"{name} is {found if found is None else hex(found)}, the specification "
                             f"gives {value:#x}")
 
-    masks = {
-        "ACK_COUNT": 0xFF, "ACK_TIMEOUT": 0xFFFFFF, "REORDER_WINDOW": 0xFFFFFF, "RTO_MIN": 0xFFFFFF,
-        "PROBE_MIN": 0xFFFFFF, "RETX_LIMIT": 0xF, "LOST_NACK_TIMEOUT": 0xFFFFFF,
-        "RECLAIM_TIMEOUT": 0xFFFFFFFF,
-    }
+    # Check offsets, and reset values of the parameters
     for r in reg.register_map(CFG):
-        if r.name.startswith("CNT") or r.name.startswith("RUE_"):
+        if r.name.startswith("CNT"):
             continue
         expect(f"ISZ_{r.name}", r.offset)
-        if r.name in masks:
-            expect(f"ISZ_{r.name}_MASK", masks[r.name])
+        if r.offset >= reg.ACK_COUNT and r.access == "RW" and not r.name.endswith("_RESERVE"):
             expect(f"ISZ_{r.name}_RESET", r.reset)
+
+    # Check the shift and mask of every field, and that the fields cover the writable bits
+    for field in reg.FIELDS:
+        expect(f"{field.prefix}_SHIFT", field.shift)
+        expect(f"{field.prefix}_MASK", field.mask)
+    for r in reg.register_map(CFG):
+        covered = 0
+        for field in reg.fields_of(r.name):
+            covered |= field.mask
+        if r.access == "RW" and covered != r.mask:
+            problems.append(f"{r.name}: fields cover {covered:#x}, writable bits are {r.mask:#x}")
+
+    # Check constants and codes
     for index, name in enumerate(reg.COUNTER_NAMES):
         expect(f"ISZ_CNT_{name}", index)
     for name, value in lay.STATUS_NAMES.items():
@@ -341,37 +349,17 @@ def header_mismatches():
     expect("ISZ_NUM_COUNTERS", reg.NUM_COUNTERS)
     expect("ISZ_ID_VALUE", reg.ID_VALUE)
     expect("ISZ_VERSION_VALUE", reg.VERSION_VALUE)
-    expect("ISZ_RESERVE_MASK", 0x3FFF)
-    expect("ISZ_LEVEL_MASK", 0x3FFF)
     expect("ISZ_RUE_BASE", 0x0300)
     expect("ISZ_RUE_END", 0x03FC)
     expect("ISZ_ERRQ_DEPTH", reg.ERRQ_DEPTH)
-    expect("ISZ_ERRQ_COUNT_MASK", 0x7F)
     expect("ISZ_ERRQ_CTRL_IRQ_ENABLE_MASK", reg.ERRQ_IRQ_ENABLE)
     expect("ISZ_ERRQ_CTRL_OVERFLOW_MASK", reg.ERRQ_OVERFLOW)
-    expect("ISZ_ERRQ_DATA0_CODE_MASK", 0xF)
-    expect("ISZ_ERRQ_DATA0_CONN_MASK", 0x7FF << 16)
-    expect("ISZ_ERRQ_DATA1_PSN_MASK", 0xFFFFFF)
-    expect("ISZ_ERRQ_DATA2_RSN_MASK", 0xFFFFFF)
     for name in ("RETRY_LIMIT", "RECLAIMED", "RESYNC_SENT", "RESYNC_RECEIVED", "RESYNC_FAILED"):
         expect(f"ISZ_EQ_{name}", getattr(reg, f"EQ_{name}"))
     for name in ("SETUP", "MODIFY", "TEARDOWN", "READ"):
         expect(f"ISZ_OPCODE_{name}", getattr(reg, f"OPCODE_{name}"))
-    expect("ISZ_COMMAND_OPCODE_MASK", 0x7)
-    expect("ISZ_COMMAND_CONN_MASK", 0x7FF << 16)
     expect("ISZ_COMMAND_ERROR_MASK", reg.COMMAND_ERROR)
     expect("ISZ_COMMAND_BUSY_MASK", reg.COMMAND_BUSY)
-    expect("ISZ_RES_CTL_STATE_MASK", 0x3)
-    expect("ISZ_RES_CTL_ORDERED_MASK", 0x10)
-    expect("ISZ_RES_CTL_GEN_MASK", 0xFF00)
-    expect("ISZ_RES_CTL_PEER_MASK", 0xFFFF0000)
-    expect("ISZ_PSN_MASK", 0xFFFFFF)
-    expect("ISZ_CMD_PEER_CONN_MASK", 0xFFFF)
-    expect("ISZ_CMD_FLAGS_ORDERED_MASK", 0x1)
-    expect("ISZ_CONFIG_CONNS_MASK", 0xFFFF)
-    expect("ISZ_CONFIG_POOL_MASK", 0xFFFF0000)
-    expect("ISZ_STATUS_INIT_DONE_MASK", 0x1)
-    expect("ISZ_CONTROL_CNT_CLEAR_MASK", 0x1)
     for state in ("IDLE", "ACTIVE", "RECLAIMING", "ERROR"):
         expect(f"ISZ_STATE_{state}", getattr(lay, f"CONN_{state}"))
     return problems
