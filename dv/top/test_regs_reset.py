@@ -1321,7 +1321,7 @@ BUILD_NAME = "regreset_pair"
 # cover the other start states.
 START_SEED = 7
 RANDOM_START_SEEDS = [1, 2, 3, 4, 5, 6]
-KNOWN_SEEDS = [5]
+KNOWN_SEEDS = []
 
 TESTS = [
     "test_register_protocol",
@@ -1335,11 +1335,7 @@ TESTS = [
     "test_reset_both_mid_traffic",
 ]
 # Known issues: these fail on the design as it stands
-KNOWN_ISSUES = {
-    "test_setup_window": "a set-up with CMD_CWND of 2 packets sends 12 pushes before the first ACK",
-    "test_random_start": "from some random start states isz_ctx_lru a_victim_found fails at the "
-                         "clock edge at time 0, before the context store has seen a reset",
-}
+KNOWN_ISSUES = {}
 
 
 def known(name):
