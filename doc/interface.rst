@@ -1126,8 +1126,9 @@ answers a query with the NACK of the head of its NACK list, or with
 target also owes an ACK, so a lost final ACK of a burst is replaced and the
 pushes it acknowledged complete. The initiator takes no other action on
 ``NK_NONE_PENDING``. A target ULP that is slow to answer therefore causes
-queries and ``NK_NONE_PENDING`` answers but never a retry-exhausted
-completion. An RNR NACK lost twice is recovered by the third query.
+queries, answered with ``NK_NONE_PENDING`` or with the NACK of an entry still
+on the list (on an ordered connection, a later request that the ULP answered
+with RNR), but never a retry-exhausted completion. An RNR NACK lost twice is recovered by the third query.
 
 Resync
 ~~~~~~

@@ -689,6 +689,9 @@ async def test_slow_ulp_rnr_retry(dut):
         copies = [p for p in sent_on(env, "a", a_conn, lay.PT_PUSH) if p.header.rsn == 0]
         queries = sent_on(env, "a", a_conn, lay.PT_NACK_QUERY)
         none = sent_on(env, "b", b_conn, lay.PT_NACK, lay.NK_NONE_PENDING)
+        # Answer with the head of the NACK list while a later RNR'd push waits behind rsn 0
+        later_rnr = [p for p in sent_on(env, "b", b_conn, lay.PT_NACK, lay.NK_RNR) if p.header.rsn != 0]
+        answers = len(none) + (max(len(later_rnr) - 1, 0) if ordered else 0)
         cocotb.log.info("a:%d %s: %s; %d copies of rsn 0, %d NACK queries, %d NONE_PENDING",
                         a_conn, "ordered" if ordered else "unordered",
                         [(t.rsn, status_of(t), len(t.deliveries)) for t in txns], len(copies),
@@ -697,8 +700,8 @@ async def test_slow_ulp_rnr_retry(dut):
                 if p.is_ack() and p.header.src_conn == b_conn]
         cocotb.log.info("b:%d ACKs as (ns, rcv_base, ack_base): %s", b_conn, acks)
         env.model.check(not sent_on(env, "a", a_conn, lay.PT_RESYNC), f"a:{a_conn}: resync sent")
-        env.model.check(queries and none, f"a:{a_conn}: {len(queries)} NACK queries and {len(none)} "
-                        "NONE_PENDING answers while the ULP held the retry")
+        env.model.check(queries and answers, f"a:{a_conn}: {len(queries)} NACK queries, {len(none)} "
+                        f"NONE_PENDING and {len(later_rnr)} later RNR NACKs while the ULP held the retry")
         for txn in txns:
             env.model.check(status_of(txn) == "SUCCESS", f"{txn.name()}: {status_of(txn)}")
         env.model.check(len(txns[0].deliveries) == 2, f"a:{a_conn} rsn 0 delivered "
@@ -752,8 +755,6 @@ async def test_ordered_loss_behind_rnr(dut):
 KNOWN_ISSUES = {
     "test_descriptor_pool_wait": "descriptors and TTT entries stay allocated at idle once the "
                                  "held ACKs are released",
-    "test_slow_ulp_rnr_retry": "no NACK query is sent while the acknowledged base trails the "
-                               "received base behind a slow ULP",
 }
 
 
