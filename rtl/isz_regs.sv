@@ -2,7 +2,7 @@
 
 module isz_regs #(
     parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
-    parameter int NUM_ERRQ = 3,
+    parameter int NUM_ERRQ = 4,
     parameter int ERRQ_DEPTH = 64
 ) (
     input  logic                                     clk,
@@ -474,7 +474,22 @@ module isz_regs #(
   logic [$clog2(ERRQ_DEPTH+1)-1:0] errq_level;
   logic                            errq_overflow;
 
+  logic        [NUM_ERRQ-1:0] errq_in_valid;
+  errq_entry_t [NUM_ERRQ-1:0] errq_in;
+
   assign errq_pop = wr_valid && (wr_addr[15:2] == A_ERRQ_POP[15:2]);
+
+  // Queue same-cycle entries as receive, transmit, loss, then transaction
+  // The receive and transmit paths can post an entry in the cycle they release a connection and
+  // the reclaim walk in the cycle it takes one, so this order keeps one connection's entries in
+  // event order. The indices are those of the transport's sources.
+  if (NUM_ERRQ == 4) begin : g_errq_order
+    assign errq_in_valid = {errq_valid[2], errq_valid[1], errq_valid[3], errq_valid[0]};
+    assign errq_in       = {errq[2], errq[1], errq[3], errq[0]};
+  end else begin : g_errq_direct
+    assign errq_in_valid = errq_valid;
+    assign errq_in       = errq;
+  end
 
   isz_errq #(
       .NUM_SRC(NUM_ERRQ),
@@ -482,8 +497,8 @@ module isz_regs #(
   ) u_errq (
       .clk           (clk),
       .rst_n         (rst_n),
-      .in_valid      (errq_valid),
-      .in_entry      (errq),
+      .in_valid      (errq_in_valid),
+      .in_entry      (errq_in),
       .pop           (errq_pop),
       .clear_overflow(wr_valid && (wr_addr[15:2] == A_ERRQ_CTRL[15:2]) && wr_strb[0] && wr_data[1]),
       .head_valid    (errq_head_valid),
