@@ -1405,11 +1405,15 @@ unless a row below says otherwise.
      - Pushes in RSN order. Ordered connection: all in RSN order.
        Unordered: a pull may pass a push.
    * - Two commands
-     - One at a time. A command written while COMMAND is busy is refused.
+     - One at a time. The write of the second command waits on the bus
+       until the first has finished.
+   * - Error-queue entries from several sources in one cycle
+     - All are queued while there is room, in event order for one
+       connection.
    * - New error-queue entry with the queue full
      - The entry is dropped and OVERFLOW is set.
    * - New entry and POP in one cycle
-     - Both take effect.
+     - Both take effect. The POP frees a slot for the entry.
    * - Counter event and counter clear in one cycle
      - The clear wins.
    * - Parameter write during traffic
@@ -1500,8 +1504,12 @@ set.
      - A resync reaches the retransmit limit
 
 PSN and RSN are those of the packet concerned unless the table says
-otherwise. Unused bits read as zero. Entries of one connection are in event
-order.
+otherwise. Unused bits read as zero.
+
+Entries of one connection are in event order, which is the order in which
+the context store admitted the events that wrote them. Entries of different
+connections are in the order in which they were made, and the order of
+entries made in the same cycle is free.
 
 Counters
 --------
@@ -1585,8 +1593,8 @@ SLVERR is returned in two cases:
 * a COMMAND write that is refused (see below).
 
 The block takes one write and one read at a time. The write response of a
-COMMAND write is returned once the command has been checked against the
-connection's state.
+COMMAND write is returned once the command has finished, and until then no
+other register write is taken.
 
 For C software, ``include/isz_regs.h`` gives the offset of every register,
 the shift and mask of every field (``ISZ_<register>_<field>_SHIFT`` and
@@ -1839,8 +1847,11 @@ Connection commands
 To act on a connection, write the staging registers that the command needs
 and then write COMMAND with the opcode and the connection. The command copies
 the staging registers when COMMAND is written, so you can rewrite them at
-once. BUSY is set from the write until the command has finished. The result
-registers then hold the connection's state after the command.
+once. BUSY is set from the write until the command has finished, which is
+also when the write response is returned. The result registers then hold the
+connection's state after the command. Because the bus holds the COMMAND write
+for that time, a second command waits on the bus and is never refused for
+BUSY. Only a read issued while the write is outstanding can see BUSY set.
 
 .. list-table:: Commands
    :header-rows: 1
@@ -1869,10 +1880,10 @@ registers then hold the connection's state after the command.
      - Nothing
      - Never
 
-A command is also refused when its opcode is not in the table, when its
-connection is not below the connection count, or while BUSY is set. A refused command has no effect and gets
-SLVERR. It sets ``COMMAND.ERROR`` unless it was refused for BUSY. An accepted
-command clears ``COMMAND.ERROR``. A teardown command finishes when the
+A command is also refused when its opcode is not in the table or when its
+connection is not below the connection count. A refused command has no
+effect, gets SLVERR and sets ``COMMAND.ERROR``. An accepted command clears
+``COMMAND.ERROR``. A teardown command finishes when the
 connection has entered RECLAIMING, and the walk then continues on its own.
 Read the connection until it shows IDLE before you set it up again.
 
@@ -1916,8 +1927,10 @@ Error-queue access
 
 Read ``ERRQ_COUNT``, read ``ERRQ_DATA0`` to ``ERRQ_DATA3`` for the head
 entry, then write ``ERRQ_POP``. A POP on an empty queue has no effect.
-``OVERFLOW`` is set when an entry arrives at a full queue (the entry is
-lost) and stays set until you write 1 to it. ``IRQ_ENABLE`` resets to 0.
+``OVERFLOW`` is set when an entry arrives at a full queue. That entry is
+lost and the queued ones are kept. An entry that finds a free slot is always
+queued, even when several are made in one cycle. ``OVERFLOW`` stays set until
+you write 1 to it. ``IRQ_ENABLE`` resets to 0.
 
 Reset and initialization
 ------------------------
