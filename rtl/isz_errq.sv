@@ -59,13 +59,15 @@ module isz_errq #(
 
   // Take as many as there are free slots, counting a pop of the same cycle
   logic               take_pop;
+  logic [LEVEL_W-1:0] free;
   logic [LEVEL_W-1:0] space;
+  logic [LEVEL_W-1:0] level_next;
   logic [NUM_SRC-1:0] accept;
   logic [NUM_SRC-1:0] dropped;
   logic [COUNT_W-1:0] accept_count;
 
   assign take_pop = pop && head_valid;
-  assign space    = FULL - level + LEVEL_W'(take_pop);
+  assign space    = free + LEVEL_W'(take_pop);
 
   always_comb begin
     accept_count = '0;
@@ -100,17 +102,21 @@ module isz_errq #(
   end
 
   // Advance pointers and occupancy
+  assign level_next = level + LEVEL_W'(accept_count) - LEVEL_W'(take_pop);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr  <= '0;
       read_ptr   <= '0;
       level      <= '0;
+      free       <= FULL;
       head_valid <= 1'b0;
     end else begin
       write_ptr  <= write_ptr + PTR_W'(accept_count);
       read_ptr   <= read_ptr_next;
-      level      <= level + LEVEL_W'(accept_count) - LEVEL_W'(take_pop);
-      head_valid <= level + LEVEL_W'(accept_count) - LEVEL_W'(take_pop) != '0;
+      level      <= level_next;
+      free       <= FULL - level_next;
+      head_valid <= level_next != '0;
     end
   end
 
@@ -122,8 +128,9 @@ module isz_errq #(
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     isz_ram_1r1w #(
-        .DEPTH(ROWS),
-        .WIDTH($bits(errq_entry_t))
+        .DEPTH         (ROWS),
+        .WIDTH         ($bits(errq_entry_t)),
+        .MACRO_MIN_BITS(1024)
     ) u_ram (
         .clk  (clk),
         .re   (1'b1),
@@ -193,8 +200,10 @@ module isz_errq #(
       head_valid == (level != '0));
   a_pointers_match_level : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       LEVEL_W'(PTR_W'(write_ptr - read_ptr)) == (level == FULL ? '0 : level));
+  a_free_matches_level : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      free == FULL - level);
   a_drop_only_when_full : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      |dropped |-> level + LEVEL_W'(accept_count) - LEVEL_W'(take_pop) == FULL);
+      |dropped |-> level_next == FULL);
   a_banks_distinct : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       $countones(bank_we) == int'(accept_count));
   a_head_held : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -7,6 +7,7 @@ from collections import deque
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
@@ -239,9 +240,17 @@ async def random_traffic(dut):
     assert bench.model.dropped > 0, "no overflow was reached"
 
 
-def test_errq():
+MACRO_MODELS = sorted(str(path) for path in (runner.ROOT / "syn" / "macros").glob("*.sv"))
+
+
+@pytest.mark.parametrize("macros", [False, True], ids=["flops", "macros"])
+def test_errq(macros):
     sources = [runner.RTL / name for name in
                ("isz_pkg.sv", "common/isz_ram_1r1w.sv", "isz_errq.sv")]
-    runner.run("isz_errq", "test_errq", sources, "errq",
-               parameters={"NUM_SRC": NUM_SRC, "DEPTH": DEPTH}, test_dir=HERE,
+    defines = {}
+    if macros:
+        sources += MACRO_MODELS
+        defines["ISZ_ASAP7_MACROS"] = 1
+    runner.run("isz_errq", "test_errq", sources, "errq_macros" if macros else "errq",
+               parameters={"NUM_SRC": NUM_SRC, "DEPTH": DEPTH}, defines=defines, test_dir=HERE,
                extra_env={"PYTHONPATH": os.pathsep.join([str(HERE.parents[1]), str(HERE)])})
