@@ -40,8 +40,8 @@ module isz_regs_c256 (
     input  logic                                     teardown_ready,
     output isz_pkg::conn_t                           teardown_conn,
     input  isz_pkg::cnt_evt_t                        cnt,
-    input  logic                    [           2:0] errq_valid,
-    input  isz_pkg::errq_entry_t    [           2:0] errq,
+    input  logic                    [           3:0] errq_valid,
+    input  isz_pkg::errq_entry_t    [           3:0] errq,
     input  logic                    [isz_pkg::POOL_W:0] desc_level,
     input  logic                    [isz_pkg::POOL_W:0] itt_level,
     input  logic                    [isz_pkg::POOL_W:0] ttt_level
@@ -49,7 +49,7 @@ module isz_regs_c256 (
 
   isz_regs #(
       .CFG     (isz_pkg::CFG_C256),
-      .NUM_ERRQ(3)
+      .NUM_ERRQ(4)
   ) u_regs (
       .*
   );
