@@ -421,7 +421,10 @@ Rate result (``isz_rate_port``)
    The rate table in the scheduler is written directly by the engine. The
    rate port acquires the connection, writes the CC segment if the
    generation still matches, clears ``pending``, and on ``retrigger`` sends
-   one more event from the stored sample.
+   one more event from the stored sample. Its view
+   (``isz_rue_pkg::rate_view_t``) is the CC segment and the CTL segment,
+   whose generation and state decide whether the result applies. It
+   releases only CC.
 
 Connection command (``isz_regs``)
    Set-up writes CTL (state ACTIVE, ordered flag, peer, generation plus

@@ -18,7 +18,10 @@ module isz_ctx_port #(
     input logic               rel_valid,
     input isz_pkg::conn_t     rel_conn,
     input isz_pkg::seg_mask_t rel_mask,
+    // A port stores only its view's segments of rel_ctx
+    // verilator lint_off UNUSEDSIGNAL
     input isz_pkg::ctx_t      rel_ctx,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic                        admit_valid,
     output isz_pkg::conn_t              admit_conn,

@@ -297,7 +297,7 @@ package isz_pkg;
   localparam seg_mask_t VIEW_TIMER = '1;
 
   // Rate port view
-  localparam seg_mask_t VIEW_RATE = '1;
+  localparam seg_mask_t VIEW_RATE = seg_mask_t'((1 << SEG_CTL) | (1 << SEG_CC));
 
   // ULP port view
   localparam seg_mask_t VIEW_ULP = '1;

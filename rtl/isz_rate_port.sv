@@ -4,33 +4,35 @@ module isz_rate_port #(
     parameter int DEPTH = 32,
     parameter int MAX_HELD = 4
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    // Results of the rate-update engine, of which the scheduler takes cwnd and pacing
-    input  logic                  res_valid,
+    input  logic                    clk,
+    input  logic                    rst_n,
+    // Results of the rate-update engine. The scheduler takes cwnd and pacing, so res.cwnd,
+    // res.pace and res.paced are not read here.
+    input  logic                    res_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input  isz_rue_pkg::rue_res_t res,
+    input  isz_rue_pkg::rue_res_t   res,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                  room,
+    output logic                    room,
     // Context store, rate port
-    output logic                  acq_valid,
-    input  logic                  acq_ready,
-    output isz_pkg::conn_t        acq_conn,
-    input  logic                  gnt_valid,
-    input  isz_pkg::conn_t        gnt_conn,
-    // The port reads only the control and congestion segments
+    output logic                    acq_valid,
+    input  logic                    acq_ready,
+    output isz_pkg::conn_t          acq_conn,
+    input  logic                    gnt_valid,
+    input  isz_pkg::conn_t          gnt_conn,
+    // Of the control segment only gen and state are read, and the congestion state and pending
+    // flag are replaced, not read
     // verilator lint_off UNUSEDSIGNAL
-    input  isz_pkg::ctx_t         gnt_ctx,
+    input  isz_rue_pkg::rate_view_t gnt_ctx,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                  rel_valid,
-    output isz_pkg::conn_t        rel_conn,
-    output isz_pkg::seg_mask_t    rel_mask,
-    output isz_pkg::ctx_t         rel_ctx,
+    output logic                    rel_valid,
+    output isz_pkg::conn_t          rel_conn,
+    output isz_pkg::seg_mask_t      rel_mask,
+    output isz_rue_pkg::rate_view_t rel_ctx,
     // Retriggered events
-    output logic                  retrig_valid,
-    input  logic                  retrig_ready,
-    output isz_rue_pkg::rue_evt_t retrig_evt,
-    output logic                  stale
+    output logic                    retrig_valid,
+    input  logic                    retrig_ready,
+    output isz_rue_pkg::rue_evt_t   retrig_evt,
+    output logic                    stale
 );
 
   import isz_pkg::*;
@@ -118,9 +120,10 @@ module isz_rate_port #(
   );
 
   // Apply the result under the lock and release the congestion segment at once
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Only an assertion reads retrig_space, because the acquire reserves the retrigger slot
+  // verilator lint_off UNUSEDSIGNAL
   logic                  retrig_space;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // verilator lint_on UNUSEDSIGNAL
   logic                  match;
   logic                  retrigger;
   isz_rue_pkg::rue_evt_t next_evt;

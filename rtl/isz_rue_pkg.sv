@@ -102,4 +102,30 @@ package isz_rue_pkg;
     return updated;
   endfunction
 
+  // Rate port view of the context. The port checks the generation and state in the control
+  // segment before it writes a result into the congestion segment.
+  typedef struct packed {
+    isz_pkg::ctx_cc_t  cc;
+    isz_pkg::ctx_ctl_t ctl;
+  } rate_view_t;
+
+  // Take the view from a whole context, of which only two segments of ctx are read
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic rate_view_t rate_view(isz_pkg::ctx_t ctx);
+    // verilator lint_on UNUSEDSIGNAL
+    rate_view_t view;
+    view.cc  = ctx.cc;
+    view.ctl = ctx.ctl;
+    return view;
+  endfunction
+
+  // Place the view in a whole context, other segments zero
+  function automatic isz_pkg::ctx_t rate_ctx(rate_view_t view);
+    isz_pkg::ctx_t ctx;
+    ctx     = '0;
+    ctx.cc  = view.cc;
+    ctx.ctl = view.ctl;
+    return ctx;
+  endfunction
+
 endpackage

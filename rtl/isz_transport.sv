@@ -421,6 +421,8 @@ module isz_transport #(
       .res      (rue_res)
   );
 
+  isz_rue_pkg::rate_view_t   rate_rel_ctx;
+
   isz_rate_port u_rate_port (
       .clk         (clk),
       .rst_n       (rst_sync_n),
@@ -432,16 +434,18 @@ module isz_transport #(
       .acq_conn    (acq_conn[PORT_RATE]),
       .gnt_valid   (gnt_valid[PORT_RATE]),
       .gnt_conn    (gnt_conn[PORT_RATE]),
-      .gnt_ctx     (gnt_ctx[PORT_RATE]),
+      .gnt_ctx     (isz_rue_pkg::rate_view(gnt_ctx[PORT_RATE])),
       .rel_valid   (rel_valid[PORT_RATE]),
       .rel_conn    (rel_conn[PORT_RATE]),
       .rel_mask    (rel_mask[PORT_RATE]),
-      .rel_ctx     (rel_ctx[PORT_RATE]),
+      .rel_ctx     (rate_rel_ctx),
       .retrig_valid(retrig_valid),
       .retrig_ready(retrig_ready),
       .retrig_evt  (retrig_evt),
       .stale       (rate_stale)
   );
+
+  assign rel_ctx[PORT_RATE] = isz_rue_pkg::rate_ctx(rate_rel_ctx);
 
   // Inter-unit streams
   logic        rxd_valid;
