@@ -327,12 +327,13 @@ while it holds the follow-up lock, so the descriptor walk and the
 completion walk of one ACK run under one acquire::
 
     // in isz_loss (outputs) and isz_txn (inputs)
-    cw_req_valid, cw_req_ready, cw_req_conn, cw_req_ctx (ctx_t)
+    cw_req_valid, cw_req_ready, cw_req_conn, cw_req_ctx (timer view)
     cw_rsp_valid, cw_rsp_txn (ctx_txn_t), cw_rsp_more
 
 ``cw_rsp_more`` says that the walk stopped at its step limit or for lack of
 completion FIFO space, and ``isz_loss`` then queues another follow-up for
-the connection.
+the connection. ``isz_loss`` drives ``cw_req_ctx`` as its timer view, and the
+top widens it to ``ctx_t`` with the other segments zero.
 
 Event processing
 ----------------
@@ -402,6 +403,14 @@ ACK follow-up (``isz_loss``)
    the ACK class, which sends the query. The target answers a query by
    pointing its NACK cursor at the NACK list head, or, with an empty list,
    by owing ``NK_NONE_PENDING`` and an ACK.
+
+   The timer port's view (``isz_loss_pkg::timer_view_t``) is CTL, SND, PEER
+   and TXN. The walk keeps it in one working register. A grant that arrives
+   while no walk runs is written there directly. A grant that arrives during
+   a walk waits in a one-entry RAM (``u_parked``) and counts as granted in
+   the next cycle, when the RAM can return it. A walk that ends in the cycle
+   right after such a grant therefore starts the next one a cycle later. The
+   release carries SND and TXN, and CTL when a resync failed.
 
 Completion walk (``isz_txn``)
    From the ITT list head, complete a push whose PSN the peer

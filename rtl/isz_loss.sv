@@ -7,6 +7,7 @@ module isz_loss #(
     input  logic                                              rst_n,
     input  logic                                              init_done,
     input  isz_pkg::time_t                                    now,
+    // Only the loss fields of params are read
     // verilator lint_off UNUSEDSIGNAL
     input  isz_pkg::params_t                                  params,
     // verilator lint_on UNUSEDSIGNAL
@@ -29,11 +30,11 @@ module isz_loss #(
     output isz_pkg::conn_t                                    acq_conn,
     input  logic                                              gnt_valid,
     input  isz_pkg::conn_t                                    gnt_conn,
-    input  isz_pkg::ctx_t                                     gnt_ctx,
+    input  isz_loss_pkg::timer_view_t                         gnt_ctx,
     output logic                                              rel_valid,
     output isz_pkg::conn_t                                    rel_conn,
     output isz_pkg::seg_mask_t                                rel_mask,
-    output isz_pkg::ctx_t                                     rel_ctx,
+    output isz_loss_pkg::timer_view_t                         rel_ctx,
     // Descriptor pool
     output logic                                              desc_req_valid,
     input  logic                                              desc_req_ready,
@@ -71,7 +72,7 @@ module isz_loss #(
     output logic                                              cw_req_valid,
     input  logic                                              cw_req_ready,
     output isz_pkg::conn_t                                    cw_req_conn,
-    output isz_pkg::ctx_t                                     cw_req_ctx,
+    output isz_loss_pkg::timer_view_t                         cw_req_ctx,
     input  logic                                              cw_rsp_valid,
     input  isz_pkg::ctx_txn_t                                 cw_rsp_txn,
     input  logic                                              cw_rsp_more,
@@ -166,12 +167,16 @@ module isz_loss #(
 
   // Prefer re-queued walks, and alternate timer fires with follow-ups. A fire acts on the peer
   // state it finds, so it must not starve the follow-ups that bring newer state.
-  logic      pend_valid;
-  logic      pend_granted;
-  logic      load;
-  loss_evt_t pend_evt;
-  ctx_t      pend_ctx;
-  loss_evt_t next_evt;
+  logic        pend_valid;
+  logic        pend_granted;
+  logic        load;
+  loss_evt_t   pend_evt;
+  logic        grant_direct;
+  logic        grant_parked;
+  logic        view_parked;
+  timer_view_t parked_view;
+  timer_view_t load_view;
+  loss_evt_t   next_evt;
   logic      acquire;
   logic      take_fire;
   logic      fire_last;
@@ -203,15 +208,23 @@ module isz_loss #(
     else if (acquire && !requeue_valid) fire_last <= take_fire;
   end
 
+  // A grant that finds the walk idle goes straight to the working view. One that arrives during
+  // a walk is parked in a RAM and counts as granted a cycle later, once it can be read back.
+  assign grant_direct = state == S_IDLE || state == S_RELEASE;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_valid   <= 1'b0;
       pend_granted <= 1'b0;
+      grant_parked <= 1'b0;
+      view_parked  <= 1'b0;
     end else begin
       if (acquire) pend_valid <= 1'b1;
       else if (load) pend_valid <= 1'b0;
-      if (gnt_valid) pend_granted <= 1'b1;
+      if ((gnt_valid && grant_direct) || grant_parked) pend_granted <= 1'b1;
       else if (load) pend_granted <= 1'b0;
+      grant_parked <= gnt_valid && !grant_direct;
+      if (gnt_valid) view_parked <= !grant_direct;
     end
   end
 
@@ -219,8 +232,21 @@ module isz_loss #(
 
   always_ff @(posedge clk) begin
     if (acquire) pend_evt <= next_evt;
-    if (gnt_valid) pend_ctx <= gnt_ctx;
   end
+
+  isz_ram_1r1w #(
+      .DEPTH         (1),
+      .WIDTH         ($bits(timer_view_t)),
+      .MACRO_MIN_BITS(MACRO_MIN_BITS)
+  ) u_parked (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(1'b0),
+      .rdata(parked_view),
+      .we   (gnt_valid && !grant_direct),
+      .waddr(1'b0),
+      .wdata(gnt_ctx)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_flight <= '0;
@@ -229,7 +255,7 @@ module isz_loss #(
 
   // Walk state
   loss_evt_t        evt;
-  ctx_t             work;
+  timer_view_t      work;
   logic             active;
   logic      [ 3:0] steps;
   logic      [ 3:0] issued;
@@ -299,6 +325,8 @@ module isz_loss #(
   logic             arm_want;
   logic             arm_cancel;
   time_t            arm_deadline;
+
+  assign load_view = view_parked ? parked_view : work;
 
   isz_loss_judge u_judge (
       .desc        (desc_rsp_rdata),
@@ -535,7 +563,7 @@ module isz_loss #(
     end else begin
       if (load) begin
         // Take the next granted event, straight after a release
-        active <= pend_ctx.ctl.state == CONN_ACTIVE;
+        active <= load_view.ctl.state == CONN_ACTIVE;
         steps <= '0;
         issued <= '0;
         progress <= 1'b0;
@@ -548,9 +576,9 @@ module isz_loss #(
         want_query <= 1'b0;
         walk_first <= !pend_evt.note.valid;
         note_step <= '0;
-        fetch_pending <= pend_ctx.snd.send_order.valid;
-        walk_end <= !pend_ctx.snd.send_order.valid;
-        state         <= pend_ctx.ctl.state != CONN_ACTIVE ? S_RELEASE :
+        fetch_pending <= load_view.snd.send_order.valid;
+        walk_end <= !load_view.snd.send_order.valid;
+        state         <= load_view.ctl.state != CONN_ACTIVE ? S_RELEASE :
             (pend_evt.note.valid ? S_NOTE : S_WALK);
       end else begin
         case (state)
@@ -690,14 +718,15 @@ module isz_loss #(
 
   // Working context and step data
   always_ff @(posedge clk) begin
+    if (gnt_valid && grant_direct) work <= gnt_ctx;
     if (load) begin
       evt <= pend_evt;
-      work <= pend_ctx;
-      fetch_idx <= pend_ctx.snd.send_order.head;
-      rack_sum <= 25'(pend_ctx.snd.rack_rtt) + 25'(params.reorder_window_ns);
-      nack_age <= now_t1 - pend_ctx.snd.last_ack_time;
-      rto_base  <= {pend_ctx.snd.srtt, 1'b0} > 25'(params.rto_min_ns) ?
-          {pend_ctx.snd.srtt, 1'b0} : 25'(params.rto_min_ns);
+      work <= load_view;
+      fetch_idx <= load_view.snd.send_order.head;
+      rack_sum <= 25'(load_view.snd.rack_rtt) + 25'(params.reorder_window_ns);
+      nack_age <= now_t1 - load_view.snd.last_ack_time;
+      rto_base  <= {load_view.snd.srtt, 1'b0} > 25'(params.rto_min_ns) ?
+          {load_view.snd.srtt, 1'b0} : 25'(params.rto_min_ns);
     end
 
     case (state)
@@ -949,6 +978,10 @@ module isz_loss #(
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       gnt_valid |-> pend_valid && !pend_granted);
+
+  a_direct_grant_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      gnt_valid && grant_direct |=> state == S_IDLE);
 
   a_grant_conn :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

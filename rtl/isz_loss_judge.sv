@@ -1,11 +1,11 @@
 // Descriptor delivery and loss test
 
-// Only the window fields of the descriptor and peer state are read
-// verilator lint_off UNUSEDSIGNAL
 module isz_loss_judge (
+    // The link of desc plays no part in the test
+    // verilator lint_off UNUSEDSIGNAL
     input  isz_pkg::desc_t     desc,
-    input  isz_pkg::ctx_peer_t peer,
     // verilator lint_on UNUSEDSIGNAL
+    input  isz_pkg::ctx_peer_t peer,
     input  isz_pkg::t1_t       now_t1,
     input  isz_pkg::t1_t       rack_t1,
     input  isz_pkg::t1_t       rack_limit,

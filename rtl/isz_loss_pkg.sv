@@ -20,4 +20,38 @@ package isz_loss_pkg;
     fu_note_t note;
   } fu_evt_t;
 
+  // Timer port view of the context
+  typedef struct packed {
+    ctx_txn_t  txn;
+    ctx_peer_t peer;
+    ctx_snd_t  snd;
+    ctx_ctl_t  ctl;
+  } timer_view_t;
+
+  // Take the view from a whole context, of which only four segments of ctx are read
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic timer_view_t timer_view(ctx_t ctx);
+    // verilator lint_on UNUSEDSIGNAL
+    timer_view_t view;
+    view.txn  = ctx.txn;
+    view.peer = ctx.peer;
+    view.snd  = ctx.snd;
+    view.ctl  = ctx.ctl;
+    return view;
+  endfunction
+
+  // Place the view in a whole context, other segments zero
+  function automatic ctx_t timer_ctx(timer_view_t view);
+    ctx_t ctx;
+    ctx      = '0;
+    ctx.txn  = view.txn;
+    ctx.peer = view.peer;
+    ctx.snd  = view.snd;
+    ctx.ctl  = view.ctl;
+    return ctx;
+  endfunction
+
+  // Arrays above this size sit in RAM macros
+  localparam int MACRO_MIN_BITS = 1024;
+
 endpackage

@@ -294,7 +294,7 @@ package isz_pkg;
   localparam seg_mask_t VIEW_TX = '1;
 
   // Timer port view
-  localparam seg_mask_t VIEW_TIMER = '1;
+  localparam seg_mask_t VIEW_TIMER = seg_mask_t'((1 << SEG_CTL) | (1 << SEG_SND) | (1 << SEG_PEER) | (1 << SEG_TXN));
 
   // Rate port view
   localparam seg_mask_t VIEW_RATE = seg_mask_t'((1 << SEG_CTL) | (1 << SEG_CC));

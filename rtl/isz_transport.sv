@@ -693,6 +693,9 @@ module isz_transport #(
   );
 
   // Loss recovery
+  isz_loss_pkg::timer_view_t timer_rel_ctx;
+  isz_loss_pkg::timer_view_t timer_cw_ctx;
+
   isz_loss #(
       .CFG(CFG)
   ) u_loss (
@@ -716,11 +719,11 @@ module isz_transport #(
       .acq_conn      (acq_conn[PORT_TIMER]),
       .gnt_valid     (gnt_valid[PORT_TIMER]),
       .gnt_conn      (gnt_conn[PORT_TIMER]),
-      .gnt_ctx       (gnt_ctx[PORT_TIMER]),
+      .gnt_ctx       (isz_loss_pkg::timer_view(gnt_ctx[PORT_TIMER])),
       .rel_valid     (rel_valid[PORT_TIMER]),
       .rel_conn      (rel_conn[PORT_TIMER]),
       .rel_mask      (rel_mask[PORT_TIMER]),
-      .rel_ctx       (rel_ctx[PORT_TIMER]),
+      .rel_ctx       (timer_rel_ctx),
       .desc_req_valid(desc_req_valid[1]),
       .desc_req_ready(desc_req_ready[1]),
       .desc_req_write(desc_req_write[1]),
@@ -754,7 +757,7 @@ module isz_transport #(
       .cw_req_valid  (cw_req_valid),
       .cw_req_ready  (cw_req_ready),
       .cw_req_conn   (cw_req_conn),
-      .cw_req_ctx    (cw_req_ctx),
+      .cw_req_ctx    (timer_cw_ctx),
       .cw_rsp_valid  (cw_rsp_valid),
       .cw_rsp_txn    (cw_rsp_txn),
       .cw_rsp_more   (cw_rsp_more),
@@ -768,6 +771,9 @@ module isz_transport #(
       .errq_valid    (errq_valid[1]),
       .errq          (errq[1])
   );
+
+  assign rel_ctx[PORT_TIMER] = isz_loss_pkg::timer_ctx(timer_rel_ctx);
+  assign cw_req_ctx          = isz_loss_pkg::timer_ctx(timer_cw_ctx);
 
   // Transmit scheduler
   isz_tx_sched #(

@@ -92,6 +92,13 @@ module tb_loss #(
       wheel_slot_ns: isz_pkg::CFG_DEFAULT.wheel_slot_ns
   };
 
+  // Views of the timer port, widened to whole contexts for the test
+  isz_loss_pkg::timer_view_t rel_view;
+  isz_loss_pkg::timer_view_t cw_view;
+
+  assign rel_ctx    = isz_loss_pkg::timer_ctx(rel_view);
+  assign cw_req_ctx = isz_loss_pkg::timer_ctx(cw_view);
+
   isz_loss #(
       .CFG(CFG)
   ) u_dut (
@@ -115,11 +122,11 @@ module tb_loss #(
       .acq_conn(acq_conn),
       .gnt_valid(gnt_valid),
       .gnt_conn(gnt_conn),
-      .gnt_ctx(gnt_ctx),
+      .gnt_ctx(isz_loss_pkg::timer_view(gnt_ctx)),
       .rel_valid(rel_valid),
       .rel_conn(rel_conn),
       .rel_mask(rel_mask),
-      .rel_ctx(rel_ctx),
+      .rel_ctx(rel_view),
       .desc_req_valid(desc_req_valid),
       .desc_req_ready(desc_req_ready),
       .desc_req_write(desc_req_write),
@@ -153,7 +160,7 @@ module tb_loss #(
       .cw_req_valid(cw_req_valid),
       .cw_req_ready(cw_req_ready),
       .cw_req_conn(cw_req_conn),
-      .cw_req_ctx(cw_req_ctx),
+      .cw_req_ctx(cw_view),
       .cw_rsp_valid(cw_rsp_valid),
       .cw_rsp_txn(cw_rsp_txn),
       .cw_rsp_more(cw_rsp_more),
