@@ -368,6 +368,14 @@ Transmit event (``isz_tx_sched``)
    window or cwnd blocked (set ``tx_blocked`` and drop) and pool blocked
    (pool-wait list of the class).
 
+   The transmit port's view (``isz_tx_pkg::tx_view_t``) is the whole
+   context, because the decision reads every segment: the set-up window in
+   CC, the peer's bases and received bitmap in PEER for the windows, and
+   RCV and RWIN for ACKs and NACKs. At the grant ``isz_tx_decide`` keeps
+   the fields an event uses, with the window sums already worked out, in
+   the plan-stage register and in a 4-entry RAM that the build stage reads
+   one event ahead. The release carries SND, TXN and RCV.
+
 Received header (``isz_rx_proc``)
    Data and pull requests are checked against the window, duplicates are
    re-acknowledged, and new arrivals set the received bit, allocate a TTT

@@ -776,6 +776,8 @@ module isz_transport #(
   assign cw_req_ctx          = isz_loss_pkg::timer_ctx(timer_cw_ctx);
 
   // Transmit scheduler
+  isz_tx_pkg::tx_view_t tx_rel_ctx;
+
   isz_tx_sched #(
       .CFG(CFG)
   ) u_tx_sched (
@@ -795,11 +797,11 @@ module isz_transport #(
       .acq_conn        (acq_conn[PORT_TX]),
       .gnt_valid       (gnt_valid[PORT_TX]),
       .gnt_conn        (gnt_conn[PORT_TX]),
-      .gnt_ctx         (gnt_ctx[PORT_TX]),
+      .gnt_ctx         (isz_tx_pkg::tx_view(gnt_ctx[PORT_TX])),
       .rel_valid       (rel_valid[PORT_TX]),
       .rel_conn        (rel_conn[PORT_TX]),
       .rel_mask        (rel_mask[PORT_TX]),
-      .rel_ctx         (rel_ctx[PORT_TX]),
+      .rel_ctx         (tx_rel_ctx),
       .desc_alloc_valid(desc_alloc_valid),
       .desc_alloc_ready(desc_alloc_ready),
       .desc_alloc_idx  (desc_alloc_idx),
@@ -840,6 +842,8 @@ module isz_transport #(
       .errq_valid      (errq_valid[3]),
       .errq            (errq[3])
   );
+
+  assign rel_ctx[PORT_TX] = isz_tx_pkg::tx_ctx(tx_rel_ctx);
 
   // Registers, error queue and connection commands
   isz_regs #(

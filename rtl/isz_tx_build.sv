@@ -1,20 +1,25 @@
 // Transmit header build and commit
 
-// Each path reads only some fields of the context, the pool entries and the parameters
-// verilator lint_off UNUSEDSIGNAL
 module isz_tx_build #(
     localparam int TAG_W = isz_tx_pkg::EVENT_W
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
     input  isz_pkg::time_t                                    now,
+    // Only the request reserve and rto_min_ns of params are read
+    // verilator lint_off UNUSEDSIGNAL
     input  isz_pkg::params_t                                  params,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                                              build_valid,
     output logic                                              build_take,
     input  isz_tx_pkg::build_req_t                            build_req,
+    // The entries come from narrow buffers, without the RSN-list link of build_rnr and
+    // build_candidate or the list links and the static fields of build_ttt that are not sent
+    // verilator lint_off UNUSEDSIGNAL
     input  isz_pkg::itt_t                                     build_rnr,
     input  isz_pkg::itt_t                                     build_candidate,
     input  isz_pkg::ttt_t                                     build_ttt,
+    // verilator lint_on UNUSEDSIGNAL
     input  isz_pkg::desc_t                                    build_desc,
     input  logic                                              desc_alloc_valid,
     output logic                                              desc_alloc_ready,
@@ -49,7 +54,7 @@ module isz_tx_build #(
     output logic                                              rel_valid,
     output isz_pkg::conn_t                                    rel_conn,
     output isz_pkg::seg_mask_t                                rel_mask,
-    output isz_pkg::ctx_t                                     rel_ctx,
+    output isz_tx_pkg::tx_view_t                              rel_ctx,
     output logic                                              finish_valid,
     input  logic                                              finish_ready,
     output logic                                              finish_ack,
@@ -61,7 +66,6 @@ module isz_tx_build #(
     output isz_pkg::errq_entry_t                              errq
 );
 
-  // verilator lint_on UNUSEDSIGNAL
   import isz_pkg::*;
   import isz_tx_pkg::*;
 
@@ -77,8 +81,10 @@ module isz_tx_build #(
     return popped;
   endfunction
 
+  // The old tail of list is replaced, not read
   // verilator lint_off UNUSEDSIGNAL
   function automatic list_t list_append(list_t list, pidx_t idx);
+    // verilator lint_on UNUSEDSIGNAL
     list_t appended;
     appended.head  = list.valid ? list.head : idx;
     appended.tail  = idx;
@@ -90,7 +96,10 @@ module isz_tx_build #(
   // carries the type of the packet it closes in code. Loss recovery turns a
   // descriptor into a resync by writing PT_RESYNC over its type and marks
   // closed pull data with the retry bit, so the type is rebuilt from those.
+  // The link of desc is not part of the header
+  // verilator lint_off UNUSEDSIGNAL
   function automatic hdr_data_t data_header(desc_t desc, logic [WIRE_CONN_W-1:0] peer, conn_t conn);
+    // verilator lint_on UNUSEDSIGNAL
     hdr_data_t header;
     header            = '0;
     header.dst_conn   = peer;
@@ -117,8 +126,10 @@ module isz_tx_build #(
     return header;
   endfunction
 
-  // Payload handle and length for the packet builder
+  // Payload handle and length for the packet builder, which needs only three fields of header
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [63:0] data_user(hdr_data_t header);
+    // verilator lint_on UNUSEDSIGNAL
     logic carries;
     carries = header.ptype == PT_PUSH || header.ptype == PT_PULL_DATA;
     return {3'b000, carries ? len_t'(header.length) : len_t'(0), header.handle};
@@ -126,6 +137,8 @@ module isz_tx_build #(
 
   // Decision inputs
   build_req_t req;
+  // The window sums at the end of ctx serve the plan stage only
+  // verilator lint_off UNUSEDSIGNAL
   event_ctx_t ctx;
   // verilator lint_on UNUSEDSIGNAL
   plan_t      plan;
@@ -529,6 +542,7 @@ module isz_tx_build #(
   logic    w_ack;
   logic [TAG_W-1:0] w_tag;
   conn_t   w_conn;
+  // The write flags and counters are taken from d at the take, so their copies in w are not read
   // verilator lint_off UNUSEDSIGNAL
   commit_t w;
   // verilator lint_on UNUSEDSIGNAL

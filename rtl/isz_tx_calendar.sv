@@ -109,6 +109,7 @@ module isz_tx_calendar #(
 
   // Pick the slot of an insert, clamped to the horizon
   t1_t   ahead;
+  // The slot is taken from the middle bits of rounded
   // verilator lint_off UNUSEDSIGNAL
   t1_t   rounded;
   // verilator lint_on UNUSEDSIGNAL

@@ -1,7 +1,5 @@
 // Transmit event choice
 
-// Each stage reads only some fields of the context and the parameters
-// verilator lint_off UNUSEDSIGNAL
 module isz_tx_decide #(
     parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
     localparam int TAG_W = isz_tx_pkg::EVENT_W
@@ -9,8 +7,11 @@ module isz_tx_decide #(
     input  logic                                         clk,
     input  logic                                         rst_n,
     input  logic                                         init_done,
+    // The plan works on the low 32 bits of now and reads only the request reserve of params
+    // verilator lint_off UNUSEDSIGNAL
     input  isz_pkg::time_t                               now,
     input  isz_pkg::params_t                             params,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                     [isz_pkg::POOL_W:0] desc_level,
     input  logic                                         event_valid,
     output logic                                         event_ready,
@@ -26,7 +27,7 @@ module isz_tx_decide #(
     output isz_pkg::conn_t                               acq_conn,
     input  logic                                         gnt_valid,
     input  isz_pkg::conn_t                               gnt_conn,
-    input  isz_pkg::ctx_t                                gnt_ctx,
+    input  isz_tx_pkg::tx_view_t                         gnt_ctx,
     output logic                                         rate_read_valid,
     output isz_pkg::conn_t                               rate_read_conn,
     input  isz_tx_pkg::rate_t                            rate_read,
@@ -59,7 +60,6 @@ module isz_tx_decide #(
     output isz_pkg::desc_t                               build_desc
 );
 
-  // verilator lint_on UNUSEDSIGNAL
   import isz_pkg::*;
   import isz_tx_pkg::*;
 
@@ -87,23 +87,25 @@ module isz_tx_decide #(
     return count;
   endfunction
 
-  // Keep the segments the event may use, with the window arithmetic done early
+  // Keep the segments the event may use, with the window arithmetic done early. Of the peer
+  // segment of view only the bases and the received bitmap are read, and the congestion
+  // segment is read at the grant.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic event_ctx_t take_ctx(ctx_t ctx);
+  function automatic event_ctx_t take_ctx(tx_view_t view);
+    // verilator lint_on UNUSEDSIGNAL
     event_ctx_t taken;
-    taken.ctl           = ctx.ctl;
-    taken.snd           = ctx.snd;
-    taken.txn           = ctx.txn;
-    taken.rcv           = ctx.rcv;
-    taken.rwin          = ctx.rwin;
-    taken.peer_ack_base = ctx.peer.ack_base;
-    taken.data_used     = ctx.snd.next_psn - ctx.peer.ack_base;
-    taken.request_used  = ctx.snd.next_req_psn - ctx.peer.req_base;
-    taken.unreported    = ctx.snd.next_psn - ctx.peer.rcv_base;
-    taken.reported      = popcount(ctx.peer.rcv_bitmap);
+    taken.ctl           = view.ctl;
+    taken.snd           = view.snd;
+    taken.txn           = view.txn;
+    taken.rcv           = view.rcv;
+    taken.rwin          = view.rwin;
+    taken.peer_ack_base = view.peer.ack_base;
+    taken.data_used     = view.snd.next_psn - view.peer.ack_base;
+    taken.request_used  = view.snd.next_req_psn - view.peer.req_base;
+    taken.unreported    = view.snd.next_psn - view.peer.rcv_base;
+    taken.reported      = popcount(view.peer.rcv_bitmap);
     return taken;
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // Entry fields the build stage reads, buffered in place of whole entries
   typedef struct packed {
@@ -124,6 +126,7 @@ module isz_tx_decide #(
     pidx_t    work_next;
   } ttt_view_t;
 
+  // Take the buffered fields, which leaves the rest of entry unread
   // verilator lint_off UNUSEDSIGNAL
   function automatic itt_view_t itt_view(itt_t entry);
     return '{
@@ -288,6 +291,7 @@ module isz_tx_decide #(
   // reads the rate table output directly.
   logic       plan_ready;
   logic       plan_ack;
+  // The plan stage reads only the flags and list heads of plan_ctx
   // verilator lint_off UNUSEDSIGNAL
   event_ctx_t plan_ctx;
   // verilator lint_on UNUSEDSIGNAL
@@ -296,8 +300,8 @@ module isz_tx_decide #(
   plan_t      plan;
   t1_t        now_low;
 
-  // Keep the window written at set-up for a connection without a rate result
-  // Only the two windows of the state are read
+  // Keep the window written at set-up for a connection without a rate result. Only the two
+  // windows of gnt_cc are read.
   // verilator lint_off UNUSEDSIGNAL
   isz_rue_pkg::cc_state_t gnt_cc;
   // verilator lint_on UNUSEDSIGNAL
@@ -434,6 +438,7 @@ module isz_tx_decide #(
     logic candidate;
   } reads_t;
 
+  // Only the paths, the RNR flag and the candidate of p decide the reads
   // verilator lint_off UNUSEDSIGNAL
   function automatic reads_t reads_of(logic ack, plan_t p);
     reads_t reads;

@@ -10,6 +10,7 @@ module isz_tx_lists #(
     input  logic                                    rst_n,
     input  logic                                    init_done,
     output logic                                    lists_init_done,
+    // Only the request reserve of params is read
     // verilator lint_off UNUSEDSIGNAL
     input  isz_pkg::params_t                        params,
     // verilator lint_on UNUSEDSIGNAL
@@ -63,6 +64,7 @@ module isz_tx_lists #(
   logic                ack_op_valid;
   conn_t               ack_op_conn;
   finish_e             ack_op_outcome;
+  // The ACK class is never put in the calendar, so ack_op_due is not read
   // verilator lint_off UNUSEDSIGNAL
   t1_t                 ack_op_due;
   // verilator lint_on UNUSEDSIGNAL

@@ -3,6 +3,7 @@
 module isz_tx_out (
     input  logic                          clk,
     input  logic                          rst_n,
+    // The release buffer works on the low 32 bits of now
     // verilator lint_off UNUSEDSIGNAL
     input  isz_pkg::time_t                now,
     // verilator lint_on UNUSEDSIGNAL

@@ -17,11 +17,11 @@ module isz_tx_sched_c256 (
     output isz_pkg::conn_t                                   acq_conn,
     input  logic                                             gnt_valid,
     input  isz_pkg::conn_t                                   gnt_conn,
-    input  isz_pkg::ctx_t                                    gnt_ctx,
+    input  isz_tx_pkg::tx_view_t                             gnt_ctx,
     output logic                                             rel_valid,
     output isz_pkg::conn_t                                   rel_conn,
     output isz_pkg::seg_mask_t                               rel_mask,
-    output isz_pkg::ctx_t                                    rel_ctx,
+    output isz_tx_pkg::tx_view_t                             rel_ctx,
     input  logic                                             desc_alloc_valid,
     output logic                                             desc_alloc_ready,
     input  isz_pkg::pidx_t                                   desc_alloc_idx,
@@ -58,7 +58,9 @@ module isz_tx_sched_c256 (
     output logic                  [                   255:0] tx_tdata,
     output logic                                             tx_tlast,
     output logic                  [                    63:0] tx_tuser,
-    output isz_pkg::cnt_evt_t                                cnt
+    output isz_pkg::cnt_evt_t                                cnt,
+    output logic                                             errq_valid,
+    output isz_pkg::errq_entry_t                             errq
 );
 
   isz_tx_sched #(
