@@ -18,10 +18,7 @@ module isz_ctx_port #(
     input logic               rel_valid,
     input isz_pkg::conn_t     rel_conn,
     input isz_pkg::seg_mask_t rel_mask,
-    // A port stores only its view's segments of rel_ctx
-    // verilator lint_off UNUSEDSIGNAL
     input isz_pkg::ctx_t      rel_ctx,
-    // verilator lint_on UNUSEDSIGNAL
 
     output logic                        admit_valid,
     output isz_pkg::conn_t              admit_conn,
@@ -218,6 +215,9 @@ module isz_ctx_port #(
       assign release_view[view_lsb(seg)+:WIDTH] = rel_ctx[LSB+:WIDTH];
       assign release_data[LSB+:WIDTH] = stored_view[view_lsb(seg)+:WIDTH];
     end else begin : g_dropped
+      logic [WIDTH-1:0] unused_segment;
+
+      assign unused_segment = rel_ctx[LSB+:WIDTH];
       assign release_data[LSB+:WIDTH] = '0;
     end
   end
