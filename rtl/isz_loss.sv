@@ -177,9 +177,9 @@ module isz_loss #(
   timer_view_t parked_view;
   timer_view_t load_view;
   loss_evt_t   next_evt;
-  logic      acquire;
-  logic      take_fire;
-  logic      fire_last;
+  logic        acquire;
+  logic        take_fire;
+  logic        fire_last;
 
   assign take_fire = fire_valid && (!fu_valid || !fire_last);
 
