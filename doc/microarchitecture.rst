@@ -327,12 +327,13 @@ while it holds the follow-up lock, so the descriptor walk and the
 completion walk of one ACK run under one acquire::
 
     // in isz_loss (outputs) and isz_txn (inputs)
-    cw_req_valid, cw_req_ready, cw_req_conn, cw_req_ctx (ctx_t)
+    cw_req_valid, cw_req_ready, cw_req_conn, cw_req_ctx (timer view)
     cw_rsp_valid, cw_rsp_txn (ctx_txn_t), cw_rsp_more
 
 ``cw_rsp_more`` says that the walk stopped at its step limit or for lack of
 completion FIFO space, and ``isz_loss`` then queues another follow-up for
-the connection.
+the connection. ``isz_loss`` drives ``cw_req_ctx`` as its timer view, and the
+top widens it to ``ctx_t`` with the other segments zero.
 
 Event processing
 ----------------
@@ -366,6 +367,14 @@ Transmit event (``isz_tx_sched``)
    (re-queue, or to the calendar when paced), nothing to send (drop),
    window or cwnd blocked (set ``tx_blocked`` and drop) and pool blocked
    (pool-wait list of the class).
+
+   The transmit port's view (``isz_tx_pkg::tx_view_t``) is the whole
+   context, because the decision reads every segment: the set-up window in
+   CC, the peer's bases and received bitmap in PEER for the windows, and
+   RCV and RWIN for ACKs and NACKs. At the grant ``isz_tx_decide`` keeps
+   the fields an event uses, with the window sums already worked out, in
+   the plan-stage register and in a 4-entry RAM that the build stage reads
+   one event ahead. The release carries SND, TXN and RCV.
 
 Received header (``isz_rx_proc``)
    Data and pull requests are checked against the window, duplicates are
@@ -403,6 +412,14 @@ ACK follow-up (``isz_loss``)
    pointing its NACK cursor at the NACK list head, or, with an empty list,
    by owing ``NK_NONE_PENDING`` and an ACK.
 
+   The timer port's view (``isz_loss_pkg::timer_view_t``) is CTL, SND, PEER
+   and TXN. The walk keeps it in one working register. A grant that arrives
+   while no walk runs is written there directly. A grant that arrives during
+   a walk waits in a one-entry RAM (``u_parked``) and counts as granted in
+   the next cycle, when the RAM can return it. A walk that ends in the cycle
+   right after such a grant therefore starts the next one a cycle later. The
+   release carries SND and TXN, and CTL when a resync failed.
+
 Completion walk (``isz_txn``)
    From the ITT list head, complete a push whose PSN the peer
    acknowledged, a pull whose data arrived, and any entry in
@@ -421,7 +438,10 @@ Rate result (``isz_rate_port``)
    The rate table in the scheduler is written directly by the engine. The
    rate port acquires the connection, writes the CC segment if the
    generation still matches, clears ``pending``, and on ``retrigger`` sends
-   one more event from the stored sample.
+   one more event from the stored sample. Its view
+   (``isz_rue_pkg::rate_view_t``) is the CC segment and the CTL segment,
+   whose generation and state decide whether the result applies. It
+   releases only CC.
 
 Connection command (``isz_regs``)
    Set-up writes CTL (state ACTIVE, ordered flag, peer, generation plus

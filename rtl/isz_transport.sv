@@ -421,6 +421,8 @@ module isz_transport #(
       .res      (rue_res)
   );
 
+  isz_rue_pkg::rate_view_t   rate_rel_ctx;
+
   isz_rate_port u_rate_port (
       .clk         (clk),
       .rst_n       (rst_sync_n),
@@ -432,16 +434,18 @@ module isz_transport #(
       .acq_conn    (acq_conn[PORT_RATE]),
       .gnt_valid   (gnt_valid[PORT_RATE]),
       .gnt_conn    (gnt_conn[PORT_RATE]),
-      .gnt_ctx     (gnt_ctx[PORT_RATE]),
+      .gnt_ctx     (isz_rue_pkg::rate_view(gnt_ctx[PORT_RATE])),
       .rel_valid   (rel_valid[PORT_RATE]),
       .rel_conn    (rel_conn[PORT_RATE]),
       .rel_mask    (rel_mask[PORT_RATE]),
-      .rel_ctx     (rel_ctx[PORT_RATE]),
+      .rel_ctx     (rate_rel_ctx),
       .retrig_valid(retrig_valid),
       .retrig_ready(retrig_ready),
       .retrig_evt  (retrig_evt),
       .stale       (rate_stale)
   );
+
+  assign rel_ctx[PORT_RATE] = isz_rue_pkg::rate_ctx(rate_rel_ctx);
 
   // Inter-unit streams
   logic        rxd_valid;
@@ -689,6 +693,9 @@ module isz_transport #(
   );
 
   // Loss recovery
+  isz_loss_pkg::timer_view_t timer_rel_ctx;
+  isz_loss_pkg::timer_view_t timer_cw_ctx;
+
   isz_loss #(
       .CFG(CFG)
   ) u_loss (
@@ -712,11 +719,11 @@ module isz_transport #(
       .acq_conn      (acq_conn[PORT_TIMER]),
       .gnt_valid     (gnt_valid[PORT_TIMER]),
       .gnt_conn      (gnt_conn[PORT_TIMER]),
-      .gnt_ctx       (gnt_ctx[PORT_TIMER]),
+      .gnt_ctx       (isz_loss_pkg::timer_view(gnt_ctx[PORT_TIMER])),
       .rel_valid     (rel_valid[PORT_TIMER]),
       .rel_conn      (rel_conn[PORT_TIMER]),
       .rel_mask      (rel_mask[PORT_TIMER]),
-      .rel_ctx       (rel_ctx[PORT_TIMER]),
+      .rel_ctx       (timer_rel_ctx),
       .desc_req_valid(desc_req_valid[1]),
       .desc_req_ready(desc_req_ready[1]),
       .desc_req_write(desc_req_write[1]),
@@ -750,7 +757,7 @@ module isz_transport #(
       .cw_req_valid  (cw_req_valid),
       .cw_req_ready  (cw_req_ready),
       .cw_req_conn   (cw_req_conn),
-      .cw_req_ctx    (cw_req_ctx),
+      .cw_req_ctx    (timer_cw_ctx),
       .cw_rsp_valid  (cw_rsp_valid),
       .cw_rsp_txn    (cw_rsp_txn),
       .cw_rsp_more   (cw_rsp_more),
@@ -765,7 +772,12 @@ module isz_transport #(
       .errq          (errq[1])
   );
 
+  assign rel_ctx[PORT_TIMER] = isz_loss_pkg::timer_ctx(timer_rel_ctx);
+  assign cw_req_ctx          = isz_loss_pkg::timer_ctx(timer_cw_ctx);
+
   // Transmit scheduler
+  isz_tx_pkg::tx_view_t tx_rel_ctx;
+
   isz_tx_sched #(
       .CFG(CFG)
   ) u_tx_sched (
@@ -785,11 +797,11 @@ module isz_transport #(
       .acq_conn        (acq_conn[PORT_TX]),
       .gnt_valid       (gnt_valid[PORT_TX]),
       .gnt_conn        (gnt_conn[PORT_TX]),
-      .gnt_ctx         (gnt_ctx[PORT_TX]),
+      .gnt_ctx         (isz_tx_pkg::tx_view(gnt_ctx[PORT_TX])),
       .rel_valid       (rel_valid[PORT_TX]),
       .rel_conn        (rel_conn[PORT_TX]),
       .rel_mask        (rel_mask[PORT_TX]),
-      .rel_ctx         (rel_ctx[PORT_TX]),
+      .rel_ctx         (tx_rel_ctx),
       .desc_alloc_valid(desc_alloc_valid),
       .desc_alloc_ready(desc_alloc_ready),
       .desc_alloc_idx  (desc_alloc_idx),
@@ -830,6 +842,8 @@ module isz_transport #(
       .errq_valid      (errq_valid[3]),
       .errq            (errq[3])
   );
+
+  assign rel_ctx[PORT_TX] = isz_tx_pkg::tx_ctx(tx_rel_ctx);
 
   // Registers, error queue and connection commands
   isz_regs #(
