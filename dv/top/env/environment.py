@@ -1,5 +1,7 @@
 """Top-level test environment"""
 
+import functools
+import inspect
 import random
 
 import cocotb
@@ -72,7 +74,11 @@ class InitWatcher:
 
 
 class Environment:
+    # The environment of the running test, for the pool check at its end
+    current = None
+
     def __init__(self, dut, cfg, seed, pair=True, impairments=None):
+        Environment.current = self
         self.dut = dut
         self.log = cocotb.log
         self.cfg = cfg
@@ -336,6 +342,13 @@ class Environment:
             self.model.assert_clean()
         self.log.info("end of traffic checks done: %s", self.progress_line())
 
+    async def check_pools_at_idle(self):
+        """Wait for the traffic and the packet path to end, then for every pool to read full."""
+        await self.wait_traffic_done(limit_cycles=400_000)
+        await self.wait_quiet()
+        levels = await self.wait_pools_full()
+        self.log.info("end of test: every pool full at idle %s", levels)
+
     async def check_counters(self, name, clean):
         bus = self.regs[name]
         counters = await bus.counters()
@@ -379,3 +392,55 @@ class Environment:
 
     def sent_of(self, name, ptype):
         return sum(1 for packet in self.transmitted[name] if packet.ptype == ptype)
+
+
+# End-of-test pool check
+
+# Tests whose last phase leaves traffic in flight on purpose, so their pools are not full
+# when the test body returns
+POOL_CHECK_EXEMPT = {
+    "test_pacing": "the testbench's peer stops acknowledging when the measurement ends, with "
+                   "paced pushes of every connection still in flight",
+    "test_ack_to_decision": "the probes end with the data and congestion windows held full by "
+                            "the testbench's peer",
+    "test_ack_to_decision_quiet": "the probes end with the data and congestion windows held full "
+                                  "by the testbench's peer",
+}
+
+
+def with_pool_check(function):
+    """Run the test body, then the pool check on the environment it started."""
+
+    @functools.wraps(function)
+    async def run(dut, *args, **kwargs):
+        Environment.current = None
+        await function(dut, *args, **kwargs)
+        env = Environment.current
+        if env is None or not env.started:
+            return
+        reason = POOL_CHECK_EXEMPT.get(function.__name__)
+        if reason:
+            env.log.info("end of test: pool check at idle skipped, because %s", reason)
+            return
+        await env.check_pools_at_idle()
+
+    return run
+
+
+def register_with_pool_check(obj=None, **options):
+    """cocotb.test, with the pool check added after the body of every test it registers.
+
+    Every module that builds an environment imports this one before its tests are defined,
+    so each of them ends with the check without a call of its own.
+    """
+    if obj is not None:
+        return REGISTER_TEST(with_pool_check(obj) if inspect.iscoroutinefunction(obj) else obj)
+    register = REGISTER_TEST(**options)
+    return lambda function: register(with_pool_check(function)
+                                     if inspect.iscoroutinefunction(function) else function)
+
+
+REGISTER_TEST = getattr(cocotb.test, "registers", cocotb.test)
+register_with_pool_check.registers = REGISTER_TEST
+register_with_pool_check.__test__ = False
+cocotb.test = register_with_pool_check

@@ -1,0 +1,785 @@
+"""Context hazards at the top level"""
+
+import heapq
+import random
+import sys
+import time
+import warnings
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path[:0] = [str(HERE), str(HERE.parent)]
+
+import cocotb  # noqa: E402
+from cocotb.triggers import ClockCycles  # noqa: E402
+
+from model import layouts as lay  # noqa: E402
+from model import registers as reg  # noqa: E402
+
+from env.bench import FLAG_RX_READY  # noqa: E402
+from env.environment import Environment  # noqa: E402
+from env.harness import run_harness  # noqa: E402
+from env.network import Impairments  # noqa: E402
+from test_top import CFG, peer_of  # noqa: E402
+
+warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
+
+CYCLE_NS = 2.5
+A_CONN = 40
+B_CONN = peer_of(A_CONN)
+NETWORK_NS = 200
+ACK_TIMEOUT_NS = 400
+RETRANSMIT_NS = 2000
+TRIAL_GAP = 40
+QUIET_CYCLES = 300
+
+
+# Cycle-exact stimulus
+
+
+class Schedule:
+    """Runs actions at the start of a given cycle, before any agent drives."""
+
+    def __init__(self, loop):
+        self.loop = loop
+        self.items = []
+        self.sequence = 0
+        self.late = 0
+        loop.agents.insert(0, self)
+
+    def at(self, cycle, action):
+        self.sequence += 1
+        heapq.heappush(self.items, (cycle, self.sequence, action))
+
+    def drive(self, loop):
+        while self.items and self.items[0][0] <= loop.cycle:
+            cycle, _, action = heapq.heappop(self.items)
+            if cycle < loop.cycle:
+                self.late += 1
+            action()
+
+    def sample(self, loop):
+        pass
+
+    def idle(self):
+        return not self.items
+
+
+class Recorder:
+    """Notes the cycle of every packet each instance sends and takes."""
+
+    def __init__(self, env):
+        self.env = env
+        self.sent = []
+        self.taken = []
+        self.on_tx = env.wire.on_tx
+        self.on_rx = env.wire.on_rx
+        env.wire.on_tx = self.tx
+        env.wire.on_rx = self.rx
+
+    def tx(self, inst, beats, users, now_ns):
+        packet = self.on_tx(inst, beats, users, now_ns)
+        self.sent.append((self.env.loop.cycle, inst, packet))
+        return packet
+
+    def rx(self, inst, sender, packet, rx_ns):
+        self.taken.append((self.env.loop.cycle, inst, packet))
+        return self.on_rx(inst, sender, packet, rx_ns)
+
+    def sent_by(self, inst, ptype, since=0):
+        return [(c, p) for c, i, p in self.sent if i == inst and p.ptype == ptype and c >= since]
+
+    def taken_by(self, inst, ptypes, since=0):
+        return [(c, p) for c, i, p in self.taken if i == inst and p.ptype in ptypes and c >= since]
+
+
+class Gate:
+    """Holds the packets from B to A that an armed stimulus claims, until it releases them."""
+
+    def __init__(self, env):
+        self.env = env
+        self.claims = []
+        self.forward = env.feed.send
+        env.feed.send = self.send
+
+    def send(self, source, packet):
+        if source == "b" and packet.header.src_conn == B_CONN:
+            for stimulus in list(self.claims):
+                if stimulus.claim(packet):
+                    return
+        self.forward(source, packet)
+
+    def release(self, packets, cycle):
+        feed = self.env.feed
+        for packet in packets:
+            feed.sequence += 1
+            heapq.heappush(feed.queues["a"], (cycle, feed.sequence, "b", packet))
+
+
+class Hold:
+    """Keeps A's target ULP from answering the one delivery an armed stimulus picks."""
+
+    def __init__(self, env):
+        self.target = env.target("a")
+        self.make_eligible = self.target.make_eligible
+        self.target.make_eligible = self.pick
+        self.waiting = []
+
+    def pick(self, item, cycle):
+        for stimulus in list(self.waiting):
+            if stimulus.pick(item):
+                self.waiting.remove(stimulus)
+                return
+        self.make_eligible(item, cycle)
+
+
+class Bench:
+    """The connection under test with its stimulus plumbing."""
+
+    def __init__(self, env):
+        self.env = env
+        self.rng = random.Random(env.seed + 5)
+        self.schedule = Schedule(env.loop)
+        self.recorder = Recorder(env)
+        self.gate = Gate(env)
+        self.hold = Hold(env)
+        self.push_to_tx = 20
+        self.arrival_to_ack = ACK_TIMEOUT_NS / CYCLE_NS
+        self.trials = 0
+        self.distances = []
+
+    def handle(self):
+        return self.rng.getrandbits(48)
+
+    async def settle(self, limit=60_000):
+        """Wait until every stimulus has acted and the traffic of the trial has ended."""
+        env = self.env
+        start = env.loop.cycle
+        while (not self.schedule.idle() or env.outstanding() or env.feed.in_flight()
+               or env.loop.cycle - env.last_tx_cycle < QUIET_CYCLES):
+            if env.loop.cycle - start > limit:
+                env.model.fail(f"trial {self.trials} did not settle in {limit} cycles: "
+                               + "; ".join(env.outstanding()))
+            await ClockCycles(env.dut.clk, 20)
+
+
+# Stimuli, one per context port of A's connection
+
+
+class Stimulus:
+    port = ""
+    flavour = ""
+    lead = 0
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.env = bench.env
+        self.cycle = None
+
+    async def prepare(self):
+        pass
+
+    def fire(self, cycle):
+        """Trigger so the event reaches the connection's context near cycle."""
+        self.bench.schedule.at(cycle - self.lead, self.trigger)
+
+    def trigger(self):
+        self.cycle = self.env.loop.cycle
+
+    async def check(self):
+        pass
+
+    def name(self):
+        return f"{self.port}/{self.flavour}" if self.flavour else self.port
+
+
+class Receive(Stimulus):
+    """A push from B that reaches A's receive port at the cycle."""
+
+    port = "receive"
+
+    def __init__(self, bench):
+        super().__init__(bench)
+        self.packet = None
+
+    async def prepare(self):
+        self.bench.gate.claims.append(self)
+        self.env.initiator("b").add(B_CONN, lay.OP_PUSH, 256, self.bench.handle())
+        while self.packet is None:
+            await ClockCycles(self.env.dut.clk, 10)
+
+    def claim(self, packet):
+        if packet.ptype != lay.PT_PUSH or self.packet is not None:
+            return False
+        self.packet = packet
+        self.bench.gate.claims.remove(self)
+        return True
+
+    def trigger(self):
+        super().trigger()
+        self.bench.gate.release([self.packet], self.cycle)
+
+
+class Transmit(Stimulus):
+    """A push of A, requested so that it is sent at the cycle."""
+
+    port = "transmit"
+
+    def __init__(self, bench):
+        super().__init__(bench)
+        self.lead = bench.push_to_tx
+
+    def trigger(self):
+        super().trigger()
+        self.env.initiator("a").add(A_CONN, lay.OP_PUSH, 128, self.bench.handle())
+
+
+class AckTimer(Stimulus):
+    """A's ACK-coalescing timer, started by a pull request from B that nothing else acknowledges."""
+
+    port = "timer"
+    flavour = "ack"
+
+    def __init__(self, bench):
+        super().__init__(bench)
+        self.packet = None
+        self.lead = round(bench.arrival_to_ack)
+
+    async def prepare(self):
+        self.bench.gate.claims.append(self)
+        self.env.initiator("b").add(B_CONN, lay.OP_PULL, 512, self.bench.handle())
+        while self.packet is None:
+            await ClockCycles(self.env.dut.clk, 10)
+
+    def claim(self, packet):
+        if packet.ptype != lay.PT_PULL_REQ or self.packet is not None:
+            return False
+        self.packet = packet
+        self.bench.gate.claims.remove(self)
+        return True
+
+    def trigger(self):
+        super().trigger()
+        self.bench.gate.release([self.packet], self.cycle)
+
+
+class RetransmitTimer(Stimulus):
+    """A's probe or retransmit timer, for a push of A whose ACKs B holds back."""
+
+    port = "timer"
+    flavour = "retransmit"
+
+    def __init__(self, bench):
+        super().__init__(bench)
+        self.held = []
+        self.lead = bench.push_to_tx + round(RETRANSMIT_NS / CYCLE_NS)
+
+    def fire(self, cycle):
+        self.bench.gate.claims.append(self)
+        super().fire(cycle)
+
+    def claim(self, packet):
+        if not packet.is_ack():
+            return False
+        self.held.append(packet)
+        return True
+
+    def trigger(self):
+        super().trigger()
+        self.env.initiator("a").add(A_CONN, lay.OP_PUSH, 128, self.bench.handle())
+        cocotb.start_soon(self.resend_then_release())
+
+    async def resend_then_release(self):
+        """Keep B's ACKs until A has resent, then let them through."""
+        start = self.cycle
+        recorder = self.bench.recorder
+        while True:
+            pushes = recorder.sent_by("a", lay.PT_PUSH, start)
+            psns = [p.header.psn for _, p in pushes]
+            if len(psns) != len(set(psns)) or self.env.loop.cycle - start > 4 * self.lead:
+                break
+            await ClockCycles(self.env.dut.clk, 5)
+        self.bench.gate.claims.remove(self)
+        self.bench.gate.release(self.held, self.env.loop.cycle)
+        self.held = []
+
+
+class Rate(Stimulus):
+    """A rate result for A's connection, from B's ACK of a push of A released before the cycle."""
+
+    port = "rate"
+    lead = 32
+
+    def __init__(self, bench):
+        super().__init__(bench)
+        self.held = []
+
+    async def prepare(self):
+        start = self.env.loop.cycle
+        self.bench.gate.claims.append(self)
+        self.env.initiator("a").add(A_CONN, lay.OP_PUSH, 128, self.bench.handle())
+        while not self.held:
+            await ClockCycles(self.env.dut.clk, 10)
+            self.env.model.require(self.env.loop.cycle - start < 20_000, "B never acknowledged")
+
+    def claim(self, packet):
+        if not packet.is_ack() or self.held:
+            return False
+        self.held.append(packet)
+        self.bench.gate.claims.remove(self)
+        return True
+
+    def trigger(self):
+        super().trigger()
+        self.bench.gate.release(self.held, self.cycle)
+
+
+class UlpRequest(Stimulus):
+    """A request of A's ULP taken at the cycle, a push or a pull."""
+
+    port = "ulp"
+    flavour = "request"
+
+    def __init__(self, bench, op):
+        super().__init__(bench)
+        self.op = op
+
+    def trigger(self):
+        super().trigger()
+        self.env.initiator("a").add(A_CONN, self.op, 256, self.bench.handle())
+
+
+class UlpAnswer(Stimulus):
+    """An answer of A's target ULP at the cycle, to a push from B held until then."""
+
+    port = "ulp"
+    flavour = "answer"
+
+    def __init__(self, bench):
+        super().__init__(bench)
+        self.item = None
+
+    async def prepare(self):
+        self.bench.hold.waiting.append(self)
+        self.env.initiator("b").add(B_CONN, lay.OP_PUSH, 64, self.bench.handle())
+        while self.item is None:
+            await ClockCycles(self.env.dut.clk, 10)
+
+    def pick(self, item):
+        if item.dlv.conn != A_CONN:
+            return False
+        self.item = item
+        return True
+
+    def trigger(self):
+        super().trigger()
+        self.bench.hold.make_eligible(self.item, self.cycle)
+
+
+class Command(Stimulus):
+    """A register command to A's connection, written at the cycle."""
+
+    port = "command"
+    lead = 4
+
+    def __init__(self, bench, opcode):
+        super().__init__(bench)
+        self.opcode = opcode
+        self.flavour = "read" if opcode == reg.OPCODE_READ else "modify"
+        self.done = False
+        self.result = None
+        self.before = None
+
+    async def prepare(self):
+        bus = self.env.regs["a"]
+        if self.opcode == reg.OPCODE_MODIFY:
+            await bus.stage(reg.CMD_FABRIC_TARGET, self.bench.rng.randint(1000, 1500))
+            await bus.stage(reg.CMD_ENDPOINT_TARGET, self.bench.rng.randint(1000, 1500))
+
+    def trigger(self):
+        super().trigger()
+        self.before = snapshot(self.env)
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        bus = self.env.regs["a"]
+        resp, value = await bus.command(self.opcode, A_CONN)
+        self.env.model.check(resp == reg_okay() and not value & reg.COMMAND_ERROR,
+                             f"{self.name()} command refused: {resp}, COMMAND {value:#x}")
+        if self.opcode == reg.OPCODE_READ:
+            self.result = {name: await bus.read_ok(address) for name, address in RESULTS}
+        else:
+            ctl = await bus.read_ok(reg.RES_CTL)
+            self.result = {"ctl": ctl}
+        self.done = True
+
+    async def check(self):
+        while not self.done:
+            await ClockCycles(self.env.dut.clk, 20)
+        await ClockCycles(self.env.dut.clk, 100)
+        after = snapshot(self.env)
+        model = self.env.model
+        ctl = self.result["ctl"]
+        model.check(ctl & 3 == lay.CONN_ACTIVE and ctl >> 8 & 0xFF == 1 and ctl >> 16 == B_CONN,
+                    f"{self.name()} at cycle {self.cycle}: RES_CTL {ctl:#x}")
+        if self.opcode != reg.OPCODE_READ:
+            return
+        for name, (low, high) in bounds(self.before, after).items():
+            value = self.result[name]
+            model.check(lay.seq_before_eq(low, value) and lay.seq_before_eq(value, high),
+                        f"read at cycle {self.cycle}: {name} {value}, outside [{low}, {high}] seen "
+                        "on the wire before the command and after its result")
+
+
+RESULTS = (("ctl", reg.RES_CTL), ("next_psn", reg.RES_NEXT_PSN),
+           ("next_req_psn", reg.RES_NEXT_REQ_PSN), ("peer_ack_base", reg.RES_PEER_ACK_BASE),
+           ("rcv_base", reg.RES_RCV_BASE))
+
+
+def reg_okay():
+    from env.regbus import OKAY
+
+    return OKAY
+
+
+def snapshot(env):
+    """What the wire shows of A's connection so far."""
+    sent = env.wire.flow("a", A_CONN)
+    received = env.wire.flow("b", B_CONN)
+    acks = [p for p in env.transmitted["a"] if p.is_ack() and p.header.src_conn == A_CONN]
+    return {
+        "next_psn": sent.next_data_psn,
+        "next_req_psn": sent.next_req_psn,
+        "told_ack_base": sent.told_ack_base,
+        "b_ack_base": received_ack_base(env),
+        "a_rcv_base": acks[-1].header.rcv_base if acks else 0,
+        "b_next_psn": received.next_data_psn,
+    }
+
+
+def received_ack_base(env):
+    acks = [p for p in env.transmitted["b"] if p.is_ack() and p.header.src_conn == B_CONN]
+    return acks[-1].header.ack_base if acks else 0
+
+
+def bounds(before, after):
+    """Ranges a read of A's connection may return, from the wire before and after it."""
+    return {
+        "next_psn": (before["next_psn"], after["next_psn"]),
+        "next_req_psn": (before["next_req_psn"], after["next_req_psn"]),
+        "peer_ack_base": (before["told_ack_base"], after["b_ack_base"]),
+        "rcv_base": (before["a_rcv_base"], after["b_next_psn"]),
+    }
+
+
+def make(bench, kind):
+    return {
+        "receive": lambda: Receive(bench),
+        "transmit": lambda: Transmit(bench),
+        "timer": lambda: AckTimer(bench),
+        "retransmit": lambda: RetransmitTimer(bench),
+        "rate": lambda: Rate(bench),
+        "request": lambda: UlpRequest(bench, bench.rng.choice((lay.OP_PUSH, lay.OP_PULL))),
+        "answer": lambda: UlpAnswer(bench),
+        "read": lambda: Command(bench, reg.OPCODE_READ),
+        "modify": lambda: Command(bench, reg.OPCODE_MODIFY),
+    }[kind]()
+
+
+# Port flavours and the offsets swept between two events
+
+FLAVOURS = {
+    "receive": ["receive"],
+    "transmit": ["transmit"],
+    "timer": ["timer"],
+    "rate": ["rate"],
+    "ulp": ["request", "answer"],
+    "command": ["read", "modify"],
+}
+SPREAD = {"receive": 8, "transmit": 16, "timer": 28, "rate": 24, "ulp": 8, "command": 12}
+
+
+async def start(dut, seed, timers=False):
+    env = Environment(dut, CFG, seed, pair=True,
+                      impairments=Impairments(delay_ns=(NETWORK_NS, NETWORK_NS)))
+    env.watchdog_cycles = 60_000
+    await env.start()
+    bench = Bench(env)
+    await env.connect(A_CONN, B_CONN, ordered=False)
+
+    # Keep loss recovery out of the trials, and let A's ACK timer fire soon
+    for name in env.names:
+        await env.regs[name].write_ok(reg.RTO_MIN, 200_000)
+        await env.regs[name].write_ok(reg.PROBE_MIN, 200_000)
+        await env.regs[name].write_ok(reg.LOST_NACK_TIMEOUT, 400_000)
+    for name in env.names:
+        await env.regs[name].write_ok(reg.ACK_TIMEOUT, ACK_TIMEOUT_NS)
+    if timers:
+        await env.regs["a"].write_ok(reg.RTO_MIN, RETRANSMIT_NS)
+        await env.regs["a"].write_ok(reg.PROBE_MIN, RETRANSMIT_NS)
+    await calibrate(bench)
+    return env, bench
+
+
+async def calibrate(bench):
+    """Measure how long a push request takes to leave A and a lone arrival to be acknowledged."""
+    env = bench.env
+    recorder = bench.recorder
+    start = env.loop.cycle + 20
+    bench.schedule.at(start, lambda: env.initiator("a").add(A_CONN, lay.OP_PUSH, 64, 1))
+    await bench.settle()
+    txn = env.model.initiator_txn("a", A_CONN, 0)
+    pushes = recorder.sent_by("a", lay.PT_PUSH, start)
+    env.model.require(pushes, "calibration push never sent")
+    bench.push_to_tx = pushes[0][0] - txn.accept_cycle
+
+    timer = AckTimer(bench)
+    await timer.prepare()
+    start = env.loop.cycle + 20
+    bench.schedule.at(start, timer.trigger)
+    await bench.settle()
+    arrival = recorder.taken_by("a", (lay.PT_PULL_REQ,), start)[0][0]
+    acks = [c for c, p in recorder.sent_by("a", lay.PT_BACK, arrival)
+            + recorder.sent_by("a", lay.PT_EACK, arrival)]
+    env.model.require(acks, "no ACK of the lone pull request")
+    bench.arrival_to_ack = min(acks) - arrival
+    cocotb.log.info("calibration: push leaves A %d cycles after its request, a lone arrival is "
+                    "acknowledged after %d cycles", bench.push_to_tx, bench.arrival_to_ack)
+
+
+async def trial(bench, first_kind, second_kind, offset):
+    """Bring two events to A's connection offset cycles apart, then wait for their traffic."""
+    env = bench.env
+    first = make(bench, first_kind)
+    second = make(bench, second_kind)
+    await first.prepare()
+    await second.prepare()
+    base = env.loop.cycle + TRIAL_GAP + max(first.lead, second.lead) + abs(offset)
+    first.fire(base)
+    second.fire(base + offset)
+    bench.trials += 1
+    await bench.settle()
+    for stimulus in (first, second):
+        await stimulus.check()
+    bench.distances.append(second.cycle - first.cycle)
+
+
+async def collide(dut, first_port, second_port, seed):
+    wall = time.monotonic()
+    env, bench = await start(dut, seed, timers=first_port == second_port == "timer")
+    kinds = [(f, s) for f in FLAVOURS[first_port] for s in FLAVOURS[second_port]]
+    if first_port == second_port == "timer":
+        kinds = [("timer", "retransmit")]
+    elif first_port == second_port and len(FLAVOURS[first_port]) > 1:
+        kinds = [(f, s) for f in FLAVOURS[first_port] for s in FLAVOURS[second_port] if f <= s]
+    spread = max(SPREAD[first_port], SPREAD[second_port])
+    for first_kind, second_kind in kinds:
+        cocotb.log.info("%s then %s, offsets %d to %d cycles", first_kind, second_kind, -spread,
+                        spread)
+        for offset in range(-spread, spread + 1):
+            await trial(bench, first_kind, second_kind, offset)
+        cocotb.log.info("%d trials done at cycle %d, %s", bench.trials, env.loop.cycle,
+                        env.progress_line())
+    env.model.check(bench.schedule.late == 0, f"{bench.schedule.late} stimuli acted late")
+    await env.finish(clean=True, last=False)
+    await check_counters(env, retransmits=first_port == second_port == "timer")
+    await check_idle_state(env)
+    cocotb.log.info("%s and %s: %d trials, trigger distances %d to %d cycles, %.0f s", first_port,
+                    second_port, bench.trials, min(bench.distances), max(bench.distances),
+                    time.monotonic() - wall)
+    env.model.assert_clean()
+
+
+async def check_counters(env, retransmits):
+    """No drop, duplicate or resend in a lossless run, unless a timer stimulus asked for it."""
+    for name in env.names:
+        counters = await env.regs[name].counters()
+        quiet = [reg.CNT_RX_DROP_NO_SLOT, reg.CNT_RX_DROP_NO_TTT, reg.CNT_RX_DROP_BAD_CONN,
+                 reg.CNT_RX_DROP_ORDER, reg.CNT_RX_OUT_OF_WINDOW, reg.CNT_STALE_ANSWER]
+        if not retransmits:
+            quiet += [reg.CNT_RX_DUPLICATE, reg.CNT_RETRANSMIT]
+        for index in quiet:
+            env.model.check(counters[index] == 0, f"{name}: {reg.COUNTER_NAMES[index]} reads "
+                            f"{counters[index]}")
+        if retransmits and name == "a":
+            env.model.check(counters[reg.CNT_RETRANSMIT] > 0, "a: no resend by the timer")
+
+
+async def check_idle_state(env):
+    """At idle each end's sent PSNs are received and acknowledged by the other, and both agree."""
+    a = await env.regs["a"].read_connection(A_CONN)
+    b = await env.regs["b"].read_connection(B_CONN)
+    for side, this, other in (("a", a, b), ("b", b, a)):
+        flow = env.wire.flow(side, A_CONN if side == "a" else B_CONN)
+        expected = {
+            "next_psn": flow.next_data_psn,
+            "next_req_psn": flow.next_req_psn,
+            "peer_rcv_base": flow.next_data_psn,
+            "peer_ack_base": flow.next_data_psn,
+            "peer_req_base": flow.next_req_psn,
+        }
+        for name, value in expected.items():
+            env.model.check(this[name] == value, f"{side} at idle: {name} {this[name]}, "
+                            f"expected {value} from the wire")
+        for name, peer_name in (("rcv_base", "next_psn"), ("ack_base", "next_psn"),
+                                ("req_base", "next_req_psn")):
+            env.model.check(other[name] == this[peer_name], f"at idle the peer of {side} reads "
+                            f"{name} {other[name]}, {side} reads {peer_name} {this[peer_name]}")
+        env.model.check(this["generation"] == 1 and this["state"] == lay.CONN_ACTIVE,
+                        f"{side} at idle: {this}")
+    cocotb.log.info("idle state: a %s", {k: v for k, v in a.items() if k != "ctl"})
+
+
+# One test per pair of context ports
+
+PORTS = ["receive", "transmit", "timer", "rate", "ulp", "command"]
+PAIRS = [(first, second) for index, first in enumerate(PORTS) for second in PORTS[index:]
+         if not first == second == "command"]
+
+
+def pair_test(first, second, seed):
+    async def body(dut):
+        await collide(dut, first, second, seed)
+
+    body.__name__ = body.__qualname__ = f"test_{first}_{second}"
+    body.__doc__ = f"Events of the {first} and {second} ports on one connection, cycles apart."
+    return cocotb.test(timeout_time=400, timeout_unit="ms")(body)
+
+
+for number, (first_port, second_port) in enumerate(PAIRS):
+    globals()[f"test_{first_port}_{second_port}"] = pair_test(first_port, second_port, 3100 + number)
+
+
+# Context cache thrash over every connection
+
+
+class Bursts:
+    """Delivers every packet at the next burst boundary, so each instance takes them back to
+    back for many connections at once. Packets of one burst arrive in the order they were sent."""
+
+    def __init__(self, env, period_ns, share):
+        self.env = env
+        self.period_ns = period_ns
+        self.share = share
+        self.rng = random.Random(env.seed + 9)
+        env.feed.shape = self.shape
+
+    def shape(self, source, packet):
+        if self.rng.random() >= self.share:
+            return None
+        now = self.env.loop.now_ns()
+        return [self.period_ns - now % self.period_ns + 100]
+
+
+class ReceiveStalls:
+    """Counts cycles in which a header is offered to an instance and rx_tready is low."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cycles = {name: 0 for name in env.names}
+        self.offered = {name: 0 for name in env.names}
+        self.window = {name: [] for name in env.names}
+        self.peak = {name: 0 for name in env.names}
+        env.loop.agents.insert(0, self)
+
+    def drive(self, loop):
+        pass
+
+    def sample(self, loop):
+        for name, endpoint in self.env.endpoints.items():
+            source = endpoint.packet_source
+            if source.current is None:
+                continue
+            self.offered[name] += 1
+            if not endpoint.ports.handshakes.value.to_unsigned() & FLAG_RX_READY:
+                self.cycles[name] += 1
+            elif source.beat == 0:
+                self.count_connection(name, loop.cycle, source.current[1].header.dst_conn)
+
+    def count_connection(self, name, cycle, conn):
+        """Track the most distinct connections taken in any 64 cycles."""
+        window = self.window[name]
+        window.append((cycle, conn))
+        while window and window[0][0] <= cycle - 64:
+            window.pop(0)
+        self.peak[name] = max(self.peak[name], len({c for _, c in window}))
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def test_cache_thrash(dut):
+    """Random traffic over all connections in bursts that touch more connections than lines."""
+    seed = 3301
+    wall = time.monotonic()
+    env = Environment(dut, CFG, seed, pair=True, impairments=Impairments(delay_ns=(100, 1500)))
+    env.watchdog_cycles = 40_000
+    await env.start()
+    rng = random.Random(seed)
+    pairs = [(conn, peer_of(conn), conn % 4 == 1) for conn in range(CFG.conns)]
+    await env.connect_many(pairs)
+    cocotb.log.info("%d connection pairs set up at cycle %d, %.0f s", len(pairs), env.loop.cycle,
+                    time.monotonic() - wall)
+    Bursts(env, period_ns=2000, share=0.7)
+    stalls = ReceiveStalls(env)
+    for endpoint in env.endpoints.values():
+        endpoint.target.latency = (1, 300)
+
+    # Spread each wave over every connection, then over a few hundred hot ones
+    hot = rng.sample(pairs, 256)
+    for wave, (chosen, count) in enumerate(((pairs, THRASH_REQUESTS), (hot, THRASH_REQUESTS),
+                                            (pairs, THRASH_REQUESTS))):
+        for _ in range(count):
+            a_conn, b_conn, _ = rng.choice(chosen)
+            side = rng.choice("ab")
+            op = lay.OP_PULL if rng.random() < 0.4 else lay.OP_PUSH
+            env.initiator(side).add(a_conn if side == "a" else b_conn, op,
+                                    rng.choice((0, 64, 256, 1024, lay.MAX_LENGTH)),
+                                    rng.getrandbits(48))
+        await env.wait_traffic_done(limit_cycles=600_000)
+        cocotb.log.info("wave %d done at cycle %d: %d connections used so far, rx_tready low "
+                        "with a header offered %s of %s cycles, most connections taken in 64 "
+                        "cycles %s, %.0f s", wave, env.loop.cycle,
+                        len({t.conn for t in env.model.transactions if t.inst == "a"}),
+                        stalls.cycles, stalls.offered, stalls.peak, time.monotonic() - wall)
+    await env.finish(clean=True, last=False)
+    used = {(t.inst, t.conn) for t in env.model.transactions}
+    cocotb.log.info("%d transactions on %d connection ends, %.0f s", len(env.model.transactions),
+                    len(used), time.monotonic() - wall)
+    lines = CFG_LINES
+    for name in env.names:
+        env.model.check(stalls.peak[name] > lines, f"{name}: at most {stalls.peak[name]} "
+                        f"connections taken in 64 cycles, not more than the {lines} cache lines")
+    env.model.assert_clean()
+
+
+# Context-store lines: 16 per slice, two slices
+CFG_LINES = 32
+THRASH_REQUESTS = 3000
+
+
+# Pytest entries
+
+KNOWN_ISSUES = {}
+
+
+def known(name):
+    if name in KNOWN_ISSUES:
+        return pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
+    return name
+
+
+PAIR_TESTS = [known(f"test_{first}_{second}") for first, second in PAIRS]
+
+
+@pytest.mark.parametrize("testcase", PAIR_TESTS)
+def test_hazard_pair(testcase):
+    run_harness("test_hazard", "tb_pair", "top_hazard", testcase, 256)
+
+
+FULL_TESTS = [known("test_cache_thrash")]
+
+
+@pytest.mark.parametrize("testcase", FULL_TESTS)
+def test_hazard_full(testcase):
+    run_harness("test_hazard", "tb_pair", "top_hazard_full", testcase, 2048, full_size=True)
