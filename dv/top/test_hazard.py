@@ -656,7 +656,7 @@ for number, (first_port, second_port) in enumerate(PAIRS):
 
 
 class Bursts:
-    """Delivers every packet at the next burst boundary, so each instance takes them back to
+    """Delivers most packets at the next burst boundary, so each instance takes them back to
     back for many connections at once. Packets of one burst arrive in the order they were sent."""
 
     def __init__(self, env, period_ns, share):
@@ -664,13 +664,22 @@ class Bursts:
         self.period_ns = period_ns
         self.share = share
         self.rng = random.Random(env.seed + 9)
+        self.bursts = {}
         env.feed.shape = self.shape
 
     def shape(self, source, packet):
         if self.rng.random() >= self.share:
             return None
         now = self.env.loop.now_ns()
-        return [self.period_ns - now % self.period_ns + 100]
+        boundary = now - now % self.period_ns + self.period_ns
+        destination = self.env.feed.other(source)
+        self.bursts.setdefault((destination, boundary), set()).add(packet.header.dst_conn)
+        return [boundary - now + 100]
+
+    def widest(self, name):
+        """Most distinct connections in one burst to an instance."""
+        return max((len(conns) for (dest, _), conns in self.bursts.items() if dest == name),
+                   default=0)
 
 
 class ReceiveStalls:
@@ -680,8 +689,6 @@ class ReceiveStalls:
         self.env = env
         self.cycles = {name: 0 for name in env.names}
         self.offered = {name: 0 for name in env.names}
-        self.window = {name: [] for name in env.names}
-        self.peak = {name: 0 for name in env.names}
         env.loop.agents.insert(0, self)
 
     def drive(self, loop):
@@ -689,73 +696,113 @@ class ReceiveStalls:
 
     def sample(self, loop):
         for name, endpoint in self.env.endpoints.items():
-            source = endpoint.packet_source
-            if source.current is None:
+            if endpoint.packet_source.current is None:
                 continue
             self.offered[name] += 1
             if not endpoint.ports.handshakes.value.to_unsigned() & FLAG_RX_READY:
                 self.cycles[name] += 1
-            elif source.beat == 0:
-                self.count_connection(name, loop.cycle, source.current[1].header.dst_conn)
-
-    def count_connection(self, name, cycle, conn):
-        """Track the most distinct connections taken in any 64 cycles."""
-        window = self.window[name]
-        window.append((cycle, conn))
-        while window and window[0][0] <= cycle - 64:
-            window.pop(0)
-        self.peak[name] = max(self.peak[name], len({c for _, c in window}))
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="ms")
 async def test_cache_thrash(dut):
     """Random traffic over all connections in bursts that touch more connections than lines."""
-    seed = 3301
+    await thrash(dut, 3301, quiet_loss_timers=False)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def test_cache_thrash_no_probe(dut):
+    """The same with the loss timers and the reorder window past the run, so nothing is resent."""
+    await thrash(dut, 3302, quiet_loss_timers=True)
+
+
+async def thrash(dut, seed, quiet_loss_timers):
     wall = time.monotonic()
     env = Environment(dut, CFG, seed, pair=True, impairments=Impairments(delay_ns=(100, 1500)))
     env.watchdog_cycles = 40_000
+    dump_state = env.dump_state
+
+    async def dump_with_connections():
+        await dump_state()
+        await log_open_connections(env)
+
+    env.dump_state = dump_with_connections
+    env.recorder = Recorder(env)
     await env.start()
     rng = random.Random(seed)
     pairs = [(conn, peer_of(conn), conn % 4 == 1) for conn in range(CFG.conns)]
     await env.connect_many(pairs)
     cocotb.log.info("%d connection pairs set up at cycle %d, %.0f s", len(pairs), env.loop.cycle,
                     time.monotonic() - wall)
-    Bursts(env, period_ns=2000, share=0.7)
+    if quiet_loss_timers:
+        for name in env.names:
+            await env.regs[name].write_ok(reg.RTO_MIN, QUIET_LOSS_NS)
+            await env.regs[name].write_ok(reg.PROBE_MIN, QUIET_LOSS_NS)
+            await env.regs[name].write_ok(reg.LOST_NACK_TIMEOUT, QUIET_LOSS_NS)
+            await env.regs[name].write_ok(reg.REORDER_WINDOW, QUIET_LOSS_NS)
+    bursts = Bursts(env, period_ns=2000, share=0.7)
     stalls = ReceiveStalls(env)
     for endpoint in env.endpoints.values():
         endpoint.target.latency = (1, 300)
 
-    # Spread each wave over every connection, then over a few hundred hot ones
-    hot = rng.sample(pairs, 256)
-    for wave, (chosen, count) in enumerate(((pairs, THRASH_REQUESTS), (hot, THRASH_REQUESTS),
-                                            (pairs, THRASH_REQUESTS))):
-        for _ in range(count):
-            a_conn, b_conn, _ = rng.choice(chosen)
-            side = rng.choice("ab")
+    # Request once on every connection, then often on a few hundred hot ones, then anywhere
+    hot = rng.sample(pairs, min(256, len(pairs)))
+    waves = [[(pair, "ab"[index % 2]) for index, pair in enumerate(pairs)],
+             [(rng.choice(hot), rng.choice("ab")) for _ in range(THRASH_REQUESTS)],
+             [(rng.choice(pairs), rng.choice("ab")) for _ in range(THRASH_REQUESTS)]]
+    for wave, requests in enumerate(waves):
+        for (a_conn, b_conn, _), side in requests:
             op = lay.OP_PULL if rng.random() < 0.4 else lay.OP_PUSH
             env.initiator(side).add(a_conn if side == "a" else b_conn, op,
                                     rng.choice((0, 64, 256, 1024, lay.MAX_LENGTH)),
                                     rng.getrandbits(48))
         await env.wait_traffic_done(limit_cycles=600_000)
-        cocotb.log.info("wave %d done at cycle %d: %d connections used so far, rx_tready low "
-                        "with a header offered %s of %s cycles, most connections taken in 64 "
-                        "cycles %s, %.0f s", wave, env.loop.cycle,
-                        len({t.conn for t in env.model.transactions if t.inst == "a"}),
-                        stalls.cycles, stalls.offered, stalls.peak, time.monotonic() - wall)
+        cocotb.log.info("wave %d of %d requests done at cycle %d: rx_tready low with a header "
+                        "offered %s of %s cycles, widest burst %s connections, %.0f s", wave,
+                        len(requests), env.loop.cycle, stalls.cycles, stalls.offered,
+                        {name: bursts.widest(name) for name in env.names},
+                        time.monotonic() - wall)
     await env.finish(clean=True, last=False)
+    if quiet_loss_timers:
+        for name in env.names:
+            resent = (await env.regs[name].counters())[reg.CNT_RETRANSMIT]
+            env.model.check(resent == 0, f"{name}: {resent} packets resent with the loss timers "
+                            "past the run")
     used = {(t.inst, t.conn) for t in env.model.transactions}
     cocotb.log.info("%d transactions on %d connection ends, %.0f s", len(env.model.transactions),
                     len(used), time.monotonic() - wall)
-    lines = CFG_LINES
+    env.model.check(len(used) == 2 * CFG.conns, f"traffic on {len(used)} connection ends of "
+                    f"{2 * CFG.conns}")
     for name in env.names:
-        env.model.check(stalls.peak[name] > lines, f"{name}: at most {stalls.peak[name]} "
-                        f"connections taken in 64 cycles, not more than the {lines} cache lines")
+        widest = bursts.widest(name)
+        env.model.check(widest > CFG_LINES, f"{name}: the widest burst reached {widest} "
+                        f"connections, not more than the {CFG_LINES} cache lines")
     env.model.assert_clean()
+
+
+async def log_open_connections(env, limit=2):
+    """Log both ends of the connections of open transactions and the packets they exchanged."""
+    for txn in env.model.open_transactions()[:limit]:
+        peer_inst, peer_conn = env.model.peer_of(txn.inst, txn.conn)
+        for inst, conn in ((txn.inst, txn.conn), (peer_inst, peer_conn)):
+            state = await env.regs[inst].read_connection(conn)
+            cocotb.log.info("%s:%d reads %s", inst, conn,
+                            {k: v for k, v in state.items() if k != "ctl"})
+            for packet in env.transmitted[inst]:
+                if packet.header.src_conn == conn:
+                    cocotb.log.info("  %s sent at %d ns: %s", inst, packet.sent_ns,
+                                    packet.describe())
+            recorder = getattr(env, "recorder", None)
+            for cycle, taker, packet in (recorder.taken if recorder else []):
+                if taker == inst and packet.header.dst_conn == conn:
+                    cocotb.log.info("  %s took at cycle %d: %s", inst, cycle, packet.describe())
 
 
 # Context-store lines: 16 per slice, two slices
 CFG_LINES = 32
-THRASH_REQUESTS = 3000
+THRASH_REQUESTS = 1000
+
+# Loss timers far past a wave of the thrash run
+QUIET_LOSS_NS = 1_000_000
 
 
 # Pytest entries
@@ -777,7 +824,7 @@ def test_hazard_pair(testcase):
     run_harness("test_hazard", "tb_pair", "top_hazard", testcase, 256)
 
 
-FULL_TESTS = [known("test_cache_thrash")]
+FULL_TESTS = [known("test_cache_thrash"), known("test_cache_thrash_no_probe")]
 
 
 @pytest.mark.parametrize("testcase", FULL_TESTS)

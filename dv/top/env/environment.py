@@ -257,7 +257,7 @@ class Environment:
         parts = []
         for name, endpoint in self.endpoints.items():
             parts.append(f"{name}: {endpoint.initiator.accepted} requests, "
-                         f"{endpoint.target.delivered} deliveries, "
+                         f"{getattr(endpoint.target, 'delivered', 0)} deliveries, "
                          f"{endpoint.completions.completed} completions, "
                          f"{endpoint.packet_sink.packets} packets sent")
         return f"cycle {self.loop.cycle}: " + "; ".join(parts)
@@ -344,7 +344,8 @@ class Environment:
 
     async def check_pools_at_idle(self):
         """Wait for the traffic and the packet path to end, then for every pool to read full."""
-        await self.wait_traffic_done(limit_cycles=400_000)
+        if self.outstanding():
+            await self.wait_traffic_done(limit_cycles=400_000)
         await self.wait_quiet()
         levels = await self.wait_pools_full()
         self.log.info("end of test: every pool full at idle %s", levels)
