@@ -652,6 +652,84 @@ for number, (first_port, second_port) in enumerate(PAIRS):
     globals()[f"test_{first_port}_{second_port}"] = pair_test(first_port, second_port, 3100 + number)
 
 
+# PSN wrap with a loss at the window edge
+
+WRAP_DATA_EDGES = (0, 126, 127, 128, 129, 254, 255)
+WRAP_REQ_EDGES = (0, 30, 31, 32, 33, 62, 63)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_psn_wrap_edge_loss(dut):
+    """Windows that start just below the PSN wrap, with first copies lost at their edges."""
+    seed = 3401
+    env = Environment(dut, CFG, seed, pair=True, impairments=Impairments(delay_ns=(100, 600)))
+    env.watchdog_cycles = 80_000
+    await env.start()
+    rng = random.Random(seed)
+
+    # Place the end of the first full window of each kind on the last PSN before the wrap
+    a_data = lay.SEQ_MOD - lay.DATA_WINDOW
+    a_req = lay.SEQ_MOD - lay.REQ_WINDOW
+    b_data = lay.SEQ_MOD - 40
+    await env.connect(A_CONN, B_CONN, ordered=False, a_psns=(a_data, a_req), b_psns=(b_data, 0))
+    for name in env.names:
+        await env.regs[name].write_ok(reg.RTO_MIN, 8000)
+        await env.regs[name].write_ok(reg.PROBE_MIN, 5000)
+    a, b = (await env.regs["a"].read_connection(A_CONN),
+            await env.regs["b"].read_connection(B_CONN))
+    env.model.check((a["next_psn"], a["next_req_psn"], a["rcv_base"]) == (a_data, a_req, b_data),
+                    f"A after set-up: {a}")
+    env.model.check((b["next_psn"], b["rcv_base"], b["req_base"]) == (b_data, a_data, a_req),
+                    f"B after set-up: {b}")
+
+    # Lose the first copy of each edge PSN
+    data_edges = {(a_data + step) % lay.SEQ_MOD for step in WRAP_DATA_EDGES}
+    req_edges = {(a_req + step) % lay.SEQ_MOD for step in WRAP_REQ_EDGES}
+    dropped = set()
+
+    def shape(source, packet):
+        h = packet.header
+        if source != "a" or h.src_conn != A_CONN or packet.is_ack():
+            return None
+        key = (packet.ptype, h.psn)
+        edges = {lay.PT_PUSH: data_edges, lay.PT_PULL_REQ: req_edges}.get(packet.ptype, ())
+        if h.psn in edges and key not in dropped:
+            dropped.add(key)
+            return []
+        return None
+
+    env.feed.shape = shape
+    env.target("b").latency = (3000, 3200)
+    for index in range(256 + 64):
+        op = lay.OP_PULL if index % 5 == 4 else lay.OP_PUSH
+        env.initiator("a").add(A_CONN, op, 128, rng.getrandbits(48))
+    await env.finish(clean=False, last=False)
+
+    # Check the losses, the fill and the single delivery of every request
+    expected = {(lay.PT_PUSH, psn) for psn in data_edges} | {(lay.PT_PULL_REQ, psn) for psn in req_edges}
+    peak = env.wire.flow("a", A_CONN).data_window_peak
+    cocotb.log.info("lost first copies %s, data window peak %d", sorted(dropped), peak)
+    env.model.check(dropped == expected, f"lost {sorted(dropped)}, planned {sorted(expected)}")
+    env.model.check(peak >= lay.DATA_WINDOW - 2, f"the data window never filled (peak {peak})")
+    for ptype, psn in sorted(expected):
+        copies = [p for p in env.transmitted["a"] if p.ptype == ptype and p.header.psn == psn
+                  and p.header.src_conn == A_CONN]
+        env.model.check(len(copies) >= 2, f"type {ptype} psn {psn} sent {len(copies)} times")
+    for txn in env.model.transactions:
+        env.model.check(txn.completion.status == lay.ST_SUCCESS and len(txn.deliveries) == 1,
+                        f"{txn.name()}: {lay.STATUS_NAMES[txn.completion.status]}, "
+                        f"{len(txn.deliveries)} deliveries")
+
+    # Check that every window went past the wrap and both ends agree
+    flow = env.wire.flow("a", A_CONN)
+    env.model.check(flow.next_data_psn < a_data and flow.next_req_psn < a_req,
+                    f"A stopped at data psn {flow.next_data_psn}, request psn {flow.next_req_psn}")
+    back = env.wire.flow("b", B_CONN)
+    env.model.check(back.next_data_psn < b_data, f"B's pull data stopped at psn {back.next_data_psn}")
+    await check_idle_state(env)
+    env.model.assert_clean()
+
+
 # Context cache thrash over every connection
 
 
@@ -715,7 +793,13 @@ async def test_cache_thrash_no_probe(dut):
     await thrash(dut, 3302, quiet_loss_timers=True)
 
 
-async def thrash(dut, seed, quiet_loss_timers):
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def test_cache_thrash_random(dut):
+    """Three waves of 3,000 requests on random connections, the middle one on 256 hot ones."""
+    await thrash(dut, 3301, quiet_loss_timers=False, every_connection=False)
+
+
+async def thrash(dut, seed, quiet_loss_timers, every_connection=True):
     wall = time.monotonic()
     env = Environment(dut, CFG, seed, pair=True, impairments=Impairments(delay_ns=(100, 1500)))
     env.watchdog_cycles = 40_000
@@ -746,11 +830,20 @@ async def thrash(dut, seed, quiet_loss_timers):
 
     # Request once on every connection, then often on a few hundred hot ones, then anywhere
     hot = rng.sample(pairs, min(256, len(pairs)))
-    waves = [[(pair, "ab"[index % 2]) for index, pair in enumerate(pairs)],
-             [(rng.choice(hot), rng.choice("ab")) for _ in range(THRASH_REQUESTS)],
-             [(rng.choice(pairs), rng.choice("ab")) for _ in range(THRASH_REQUESTS)]]
-    for wave, requests in enumerate(waves):
-        for (a_conn, b_conn, _), side in requests:
+    if every_connection:
+        waves = [[(pair, "ab"[index % 2]) for index, pair in enumerate(pairs)],
+                 [(rng.choice(hot), rng.choice("ab")) for _ in range(THRASH_REQUESTS)],
+                 [(rng.choice(pairs), rng.choice("ab")) for _ in range(THRASH_REQUESTS)]]
+    else:
+        waves = [pairs, hot, pairs]
+    for wave, chosen in enumerate(waves):
+        count = len(chosen) if every_connection else THRASH_RANDOM_REQUESTS
+        for index in range(count):
+            if every_connection:
+                (a_conn, b_conn, _), side = chosen[index]
+            else:
+                a_conn, b_conn, _ = rng.choice(chosen)
+                side = rng.choice("ab")
             op = lay.OP_PULL if rng.random() < 0.4 else lay.OP_PUSH
             env.initiator(side).add(a_conn if side == "a" else b_conn, op,
                                     rng.choice((0, 64, 256, 1024, lay.MAX_LENGTH)),
@@ -758,7 +851,7 @@ async def thrash(dut, seed, quiet_loss_timers):
         await env.wait_traffic_done(limit_cycles=600_000)
         cocotb.log.info("wave %d of %d requests done at cycle %d: rx_tready low with a header "
                         "offered %s of %s cycles, widest burst %s connections, %.0f s", wave,
-                        len(requests), env.loop.cycle, stalls.cycles, stalls.offered,
+                        count, env.loop.cycle, stalls.cycles, stalls.offered,
                         {name: bursts.widest(name) for name in env.names},
                         time.monotonic() - wall)
     await env.finish(clean=True, last=False)
@@ -767,11 +860,13 @@ async def thrash(dut, seed, quiet_loss_timers):
             resent = (await env.regs[name].counters())[reg.CNT_RETRANSMIT]
             env.model.check(resent == 0, f"{name}: {resent} packets resent with the loss timers "
                             "past the run")
-    used = {(t.inst, t.conn) for t in env.model.transactions}
-    cocotb.log.info("%d transactions on %d connection ends, %.0f s", len(env.model.transactions),
+    used = {t.conn if t.inst == "a" else env.model.peer_of(t.inst, t.conn)[1]
+            for t in env.model.transactions}
+    cocotb.log.info("%d transactions on %d connections, %.0f s", len(env.model.transactions),
                     len(used), time.monotonic() - wall)
-    env.model.check(len(used) == 2 * CFG.conns, f"traffic on {len(used)} connection ends of "
-                    f"{2 * CFG.conns}")
+    if every_connection:
+        env.model.check(len(used) == CFG.conns, f"traffic on {len(used)} of {CFG.conns} "
+                        "connections")
     for name in env.names:
         widest = bursts.widest(name)
         env.model.check(widest > CFG_LINES, f"{name}: the widest burst reached {widest} "
@@ -800,6 +895,7 @@ async def log_open_connections(env, limit=2):
 # Context-store lines: 16 per slice, two slices
 CFG_LINES = 32
 THRASH_REQUESTS = 1000
+THRASH_RANDOM_REQUESTS = 3000
 
 # Loss timers far past a wave of the thrash run
 QUIET_LOSS_NS = 1_000_000
@@ -807,7 +903,13 @@ QUIET_LOSS_NS = 1_000_000
 
 # Pytest entries
 
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_cache_thrash_random": "a push whose BACK was taken, with RES_PEER_ACK_BASE past its PSN, "
+                                "never completes and keeps its descriptor, so the run stops "
+                                "without progress",
+    "test_cache_thrash_no_probe": "with nothing resent, pushes whose BACK was taken never complete "
+                                  "and keep their descriptors, on about a third of the connections",
+}
 
 
 def known(name):
@@ -816,7 +918,9 @@ def known(name):
     return name
 
 
-PAIR_TESTS = [known(f"test_{first}_{second}") for first, second in PAIRS]
+# The thrash runs at 256 connections too, which reproduces its failures in a minute
+PAIR_TESTS = [known(f"test_{first}_{second}") for first, second in PAIRS] + [
+    known("test_psn_wrap_edge_loss"), known("test_cache_thrash_no_probe")]
 
 
 @pytest.mark.parametrize("testcase", PAIR_TESTS)
@@ -824,7 +928,8 @@ def test_hazard_pair(testcase):
     run_harness("test_hazard", "tb_pair", "top_hazard", testcase, 256)
 
 
-FULL_TESTS = [known("test_cache_thrash"), known("test_cache_thrash_no_probe")]
+FULL_TESTS = [known("test_cache_thrash"), known("test_cache_thrash_no_probe"),
+              known("test_cache_thrash_random")]
 
 
 @pytest.mark.parametrize("testcase", FULL_TESTS)

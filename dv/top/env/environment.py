@@ -205,16 +205,25 @@ class Environment:
 
     # Connections
 
-    def model_set_up(self, inst, conn, peer, ordered, peer_inst):
+    def model_set_up(self, inst, conn, peer, ordered, peer_inst, send_psns=(0, 0)):
         self.model.set_up(inst, conn, peer, ordered, peer_inst)
         self.wire.forget_flow(inst, conn)
+        if any(send_psns):
+            self.wire.start_flow(inst, conn, *send_psns)
 
-    async def connect(self, a_conn, b_conn, ordered):
-        """Set up one connection on both instances."""
-        self.model_set_up("a", a_conn, b_conn, ordered, "b")
-        self.model_set_up("b", b_conn, a_conn, ordered, "a")
-        await self.regs["a"].set_up(a_conn, b_conn, ordered)
-        await self.regs["b"].set_up(b_conn, a_conn, ordered)
+    async def connect(self, a_conn, b_conn, ordered, a_psns=None, b_psns=None):
+        """Set up one connection on both instances.
+
+        a_psns and b_psns are the (data, request) PSNs each end starts sending at, zero if not given.
+        """
+        a_send = tuple(a_psns or (0, 0))
+        b_send = tuple(b_psns or (0, 0))
+        self.model_set_up("a", a_conn, b_conn, ordered, "b", a_send)
+        self.model_set_up("b", b_conn, a_conn, ordered, "a", b_send)
+        a_initial = a_send + b_send if a_psns or b_psns else None
+        b_initial = b_send + a_send if a_psns or b_psns else None
+        await self.regs["a"].set_up(a_conn, b_conn, ordered, initial=a_initial)
+        await self.regs["b"].set_up(b_conn, a_conn, ordered, initial=b_initial)
 
     async def connect_many(self, pairs):
         """Set up (a_conn, b_conn, ordered) connections, both instances in parallel."""

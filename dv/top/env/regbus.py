@@ -14,6 +14,10 @@ DEFAULT_CWND = 128 << 16
 DEFAULT_TARGET = 1250
 
 
+def initial_psn_registers():
+    return (reg.CMD_SEND_PSN, reg.CMD_SEND_REQ_PSN, reg.CMD_RECV_PSN, reg.CMD_RECV_REQ_PSN)
+
+
 class RegisterBus:
     def __init__(self, dut, prefix, log):
         self.log = log
@@ -74,12 +78,20 @@ class RegisterBus:
         raise AssertionError(f"{self.name}: COMMAND stays BUSY")
 
     async def set_up(self, conn, peer, ordered, cwnd=DEFAULT_CWND, fabric=DEFAULT_TARGET,
-                     endpoint=DEFAULT_TARGET):
+                     endpoint=DEFAULT_TARGET, initial=None):
+        """Set a connection up; initial gives its (send, send request, receive, receive request)
+        PSNs, else every window starts at PSN 0."""
         await self.stage(reg.CMD_PEER, peer)
         await self.stage(reg.CMD_FLAGS, 1 if ordered else 0)
         await self.stage(reg.CMD_CWND, cwnd)
         await self.stage(reg.CMD_FABRIC_TARGET, fabric)
         await self.stage(reg.CMD_ENDPOINT_TARGET, endpoint)
+
+        # Stage the initial PSNs only when they differ from zero, because they keep their values
+        # between commands
+        if initial is not None or any(self.staged.get(a) for a in initial_psn_registers()):
+            for address, value in zip(initial_psn_registers(), initial or (0, 0, 0, 0)):
+                await self.stage(address, value)
         resp, value = await self.command(reg.OPCODE_SETUP, conn)
         assert resp == OKAY, f"{self.name}: set-up of connection {conn} returned {resp}"
         assert not value & reg.COMMAND_ERROR, f"{self.name}: set-up of {conn} set ERROR"
