@@ -22,6 +22,7 @@ from env.bench import FLAG_RX_READY  # noqa: E402
 from env.environment import Environment  # noqa: E402
 from env.harness import run_harness  # noqa: E402
 from env.network import Impairments  # noqa: E402
+from env.regbus import OKAY  # noqa: E402
 from test_top import CFG, peer_of  # noqa: E402
 
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
@@ -406,7 +407,7 @@ class Command(Stimulus):
     async def run(self):
         bus = self.env.regs["a"]
         resp, value = await bus.command(self.opcode, A_CONN)
-        self.env.model.check(resp == reg_okay() and not value & reg.COMMAND_ERROR,
+        self.env.model.check(resp == OKAY and not value & reg.COMMAND_ERROR,
                              f"{self.name()} command refused: {resp}, COMMAND {value:#x}")
         if self.opcode == reg.OPCODE_READ:
             self.result = {name: await bus.read_ok(address) for name, address in RESULTS}
@@ -436,12 +437,6 @@ class Command(Stimulus):
 RESULTS = (("ctl", reg.RES_CTL), ("next_psn", reg.RES_NEXT_PSN),
            ("next_req_psn", reg.RES_NEXT_REQ_PSN), ("peer_ack_base", reg.RES_PEER_ACK_BASE),
            ("rcv_base", reg.RES_RCV_BASE))
-
-
-def reg_okay():
-    from env.regbus import OKAY
-
-    return OKAY
 
 
 def snapshot(env):
