@@ -118,8 +118,9 @@ class WireChecker:
 
     def start_flow(self, sender, conn, data_psn, req_psn):
         """Start a flow at the initial PSNs its sender was set up with."""
-        self.flows[(sender, conn)] = Flow(sender, conn, next_data_psn=data_psn, next_req_psn=req_psn,
-                                          rcv_base=data_psn, ack_base=data_psn, req_base=req_psn,
+        self.flows[(sender, conn)] = Flow(sender, conn, next_data_psn=data_psn,
+                                          next_req_psn=req_psn, rcv_base=data_psn,
+                                          ack_base=data_psn, req_base=req_psn,
                                           told_ack_base=data_psn, told_req_base=req_psn)
 
     def forget_all(self):

@@ -644,7 +644,8 @@ def pair_test(first, second, seed):
 
 
 for number, (first_port, second_port) in enumerate(PAIRS):
-    globals()[f"test_{first_port}_{second_port}"] = pair_test(first_port, second_port, 3100 + number)
+    globals()[f"test_{first_port}_{second_port}"] = pair_test(first_port, second_port,
+                                                              3100 + number)
 
 
 # PSN wrap with a loss at the window edge
@@ -701,7 +702,8 @@ async def test_psn_wrap_edge_loss(dut):
     await env.finish(clean=False, last=False)
 
     # Check the losses, the fill and the single delivery of every request
-    expected = {(lay.PT_PUSH, psn) for psn in data_edges} | {(lay.PT_PULL_REQ, psn) for psn in req_edges}
+    expected = ({(lay.PT_PUSH, psn) for psn in data_edges}
+                | {(lay.PT_PULL_REQ, psn) for psn in req_edges})
     peak = env.wire.flow("a", A_CONN).data_window_peak
     cocotb.log.info("lost first copies %s, data window peak %d", sorted(dropped), peak)
     env.model.check(dropped == expected, f"lost {sorted(dropped)}, planned {sorted(expected)}")
@@ -720,7 +722,8 @@ async def test_psn_wrap_edge_loss(dut):
     env.model.check(flow.next_data_psn < a_data and flow.next_req_psn < a_req,
                     f"A stopped at data psn {flow.next_data_psn}, request psn {flow.next_req_psn}")
     back = env.wire.flow("b", B_CONN)
-    env.model.check(back.next_data_psn < b_data, f"B's pull data stopped at psn {back.next_data_psn}")
+    env.model.check(back.next_data_psn < b_data, f"B's pull data stopped at psn "
+                    f"{back.next_data_psn}")
     await check_idle_state(env)
     env.model.assert_clean()
 

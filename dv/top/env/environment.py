@@ -214,7 +214,7 @@ class Environment:
     async def connect(self, a_conn, b_conn, ordered, a_psns=None, b_psns=None):
         """Set up one connection on both instances.
 
-        a_psns and b_psns are the (data, request) PSNs each end starts sending at, zero if not given.
+        a_psns and b_psns are the (data, request) PSNs each end starts sending at, else zero.
         """
         a_send = tuple(a_psns or (0, 0))
         b_send = tuple(b_psns or (0, 0))
