@@ -496,13 +496,13 @@ FLAVOURS = {
 SPREAD = {"receive": 8, "transmit": 16, "timer": 28, "rate": 24, "ulp": 8, "command": 12}
 
 
-async def start(dut, seed, timers=False):
+async def start(dut, seed, timers=False, ordered=False):
     env = Environment(dut, CFG, seed, pair=True,
                       impairments=Impairments(delay_ns=(NETWORK_NS, NETWORK_NS)))
     env.watchdog_cycles = 60_000
     await env.start()
     bench = Bench(env)
-    await env.connect(A_CONN, B_CONN, ordered=False)
+    await env.connect(A_CONN, B_CONN, ordered=ordered)
 
     # Keep loss recovery out of the trials, and let A's ACK timer fire soon
     for name in env.names:
@@ -549,8 +549,11 @@ async def trial(bench, first_kind, second_kind, offset):
     env = bench.env
     first = make(bench, first_kind)
     second = make(bench, second_kind)
-    await first.prepare()
-    await second.prepare()
+
+    # Prepare a held answer first, because an ordered connection holds later pushes from B
+    # until the earlier ones arrive
+    for stimulus in sorted((first, second), key=lambda item: item.flavour != "answer"):
+        await stimulus.prepare()
     base = env.loop.cycle + TRIAL_GAP + max(first.lead, second.lead) + abs(offset)
     first.fire(base)
     second.fire(base + offset)
@@ -561,14 +564,19 @@ async def trial(bench, first_kind, second_kind, offset):
     bench.distances.append(second.cycle - first.cycle)
 
 
-async def collide(dut, first_port, second_port, seed):
+async def collide(dut, first_port, second_port, seed, ordered=False):
     wall = time.monotonic()
-    env, bench = await start(dut, seed, timers=first_port == second_port == "timer")
+    env, bench = await start(dut, seed, timers=first_port == second_port == "timer",
+                             ordered=ordered)
     kinds = [(f, s) for f in FLAVOURS[first_port] for s in FLAVOURS[second_port]]
     if first_port == second_port == "timer":
         kinds = [("timer", "retransmit")]
     elif first_port == second_port and len(FLAVOURS[first_port]) > 1:
         kinds = [(f, s) for f in FLAVOURS[first_port] for s in FLAVOURS[second_port] if f <= s]
+
+    # An ordered ULP answers in delivery order, so two held answers cannot be placed freely
+    if ordered:
+        kinds = [kind for kind in kinds if kind != ("answer", "answer")]
     spread = max(SPREAD[first_port], SPREAD[second_port])
     for first_kind, second_kind in kinds:
         cocotb.log.info("%s then %s, offsets %d to %d cycles", first_kind, second_kind, -spread,
@@ -634,18 +642,30 @@ PAIRS = [(first, second) for index, first in enumerate(PORTS) for second in PORT
          if not first == second == "command"]
 
 
-def pair_test(first, second, seed):
-    async def body(dut):
-        await collide(dut, first, second, seed)
+# Ordered connections add the held list, so the pairs that reach it run there too
+ORDERED_PAIRS = [("receive", "receive"), ("receive", "transmit"), ("receive", "rate"),
+                 ("receive", "ulp"), ("ulp", "ulp"), ("ulp", "command")]
 
-    body.__name__ = body.__qualname__ = f"test_{first}_{second}"
-    body.__doc__ = f"Events of the {first} and {second} ports on one connection, cycles apart."
-    return cocotb.test(timeout_time=400, timeout_unit="ms")(body)
+
+def pair_test(first, second, seed, ordered=False):
+    name = f"test_{'ordered_' if ordered else ''}{first}_{second}"
+
+    async def body(dut):
+        await collide(dut, first, second, seed, ordered)
+
+    body.__name__ = body.__qualname__ = name
+    body.__doc__ = (f"Events of the {first} and {second} ports on one "
+                    f"{'ordered ' if ordered else ''}connection, cycles apart.")
+    return name, cocotb.test(timeout_time=400, timeout_unit="ms")(body)
 
 
 for number, (first_port, second_port) in enumerate(PAIRS):
-    globals()[f"test_{first_port}_{second_port}"] = pair_test(first_port, second_port,
-                                                              3100 + number)
+    test_name, test_object = pair_test(first_port, second_port, 3100 + number)
+    globals()[test_name] = test_object
+for number, (first_port, second_port) in enumerate(ORDERED_PAIRS):
+    test_name, test_object = pair_test(first_port, second_port, 3200 + number, ordered=True)
+    globals()[test_name] = test_object
+del test_name, test_object
 
 
 # PSN wrap with a loss at the window edge
@@ -918,6 +938,7 @@ def known(name):
 
 # The thrash runs at 256 connections too, which reproduces its failures in a minute
 PAIR_TESTS = [known(f"test_{first}_{second}") for first, second in PAIRS] + [
+    known(f"test_ordered_{first}_{second}") for first, second in ORDERED_PAIRS] + [
     known("test_psn_wrap_edge_loss"), known("test_cache_thrash_no_probe")]
 
 
