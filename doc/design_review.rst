@@ -357,9 +357,9 @@ sit in register-file macros. The changed plan was reviewed in the same way.
        a fill, and writes to one line land in order.
      - dv/unit/ctx_store ``release_meets_fill``, make model (context-store
        model with parked releases). At the top level dv/top/test_hazard.py
-       ``test_receive_receive`` (two pushes reach one connection 0 to 8
-       cycles apart, in either order) and the tests of the other pairs of
-       context ports. Victims are exercised over all 2,048 connections by
+       ``test_receive_receive`` and ``test_ordered_receive_receive`` (two
+       pushes reach one connection up to 8 cycles apart, in either order)
+       and the tests of the other pairs of context ports. Victims are exercised over all 2,048 connections by
        ``test_cache_thrash`` and by ``test_cache_thrash_random`` and
        ``test_cache_thrash_no_probe``, both known issues (pushes whose ACK
        was taken never complete)
