@@ -327,7 +327,7 @@ while it holds the follow-up lock, so the descriptor walk and the
 completion walk of one ACK run under one acquire::
 
     // in isz_loss (outputs) and isz_txn (inputs)
-    cw_req_valid, cw_req_ready, cw_req_conn, cw_req_ctx (ctx_t)
+    cw_req_valid, cw_req_ready, cw_req_conn, cw_req_ctx (ctx_t, walk_view_t at isz_txn)
     cw_rsp_valid, cw_rsp_txn (ctx_txn_t), cw_rsp_more
 
 ``cw_rsp_more`` says that the walk stopped at its step limit or for lack of
@@ -449,6 +449,115 @@ Teardown and reclaim walk (``isz_txn``)
    walk with entries left re-queues itself. Once the lists are empty, the
    walk cancels the four timers, clears the lists and flags in SND, RCV and
    TXN, and sets IDLE after a teardown or ERROR after a reclaim.
+
+Transaction sublayer
+--------------------
+
+``isz_txn`` shares one context port (``PORT_ULP``) among five engines and
+serves the completion walk of ``isz_loss``. An engine acquires through a
+round-robin arbiter, and a queue of engine numbers hands each grant to the
+engine that asked, in acquire order. Releases are arbitrated one a cycle and
+registered before they leave the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Work
+   * - ``isz_txn``
+     - Context port and pool port arbitration, output queues, counters
+   * - ``isz_txn_request``
+     - ULP requests
+   * - ``isz_txn_answer``
+     - ULP answers
+   * - ``isz_txn_held``
+     - Held-list walks
+   * - ``isz_txn_rnr``
+     - RNR timer fires
+   * - ``isz_txn_reclaim``
+     - Teardown and reclaim walks, reclaim timer fires
+   * - ``isz_txn_complete``
+     - Completion walk
+   * - ``isz_txn_queue``
+     - Output FIFO shared by several writers
+
+Context views
+   The ULP port sees CTL, SND, RWIN, RCV and TXN (``VIEW_ULP``). Its
+   ``gnt_ctx`` and ``rel_ctx`` carry ``isz_txn_pkg::ulp_view_t``, which
+   holds these segments in context order, and ``isz_transport`` converts
+   them to and from ``ctx_t`` at the instance. The completion walk takes
+   ``walk_view_t`` (TXN, PEER and CTL) from the context that ``isz_loss``
+   holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Engine
+     - Reads
+     - Releases
+   * - Request
+     - CTL state, TXN
+     - TXN
+   * - Answer
+     - CTL ordered flag, RWIN, RCV, TXN
+     - RWIN, RCV, TXN
+   * - Held-list walk
+     - CTL, RCV, TXN
+     - RCV, TXN
+   * - RNR
+     - CTL, RCV, TXN
+     - TXN
+   * - Teardown and reclaim
+     - CTL, SND, RCV, TXN
+     - CTL, SND, RCV, TXN
+
+Granted views
+   The request and answer engines acquire ahead, so up to four grants of
+   each can wait while an earlier one is applied. They write each granted
+   view into a RAM of four entries and copy the one they apply into their
+   stage registers. The answer engine also keeps its answers in a RAM
+   until the decision, and reads both RAMs at the decide pointer, which is
+   never less than four cycles after the write, so the RAMs need no bypass.
+   The held-list walk, the RNR engine and the reclaim walk work on one
+   connection at a time and keep its view in their walk registers.
+
+Output queues
+   A writer pushes into a shared output FIFO without a ready signal and
+   holds credits for its own share of the entries. ``isz_txn_queue``
+   therefore keeps each writer's entries in a FIFO sized to that share,
+   and a queue of writer numbers gives the order of the output. A share of
+   more than 64 bits is placed in a RAM, and a smaller one stays in flops. A RAM returns the old word in the cycle
+   after a write, so one bypass register at the output holds an entry that
+   becomes the head of the queue in that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Queue
+     - Writers and shares
+     - Entry
+   * - Deliveries
+     - receive processor ``CREDITS``, held-list walk 8, RNR 2
+     - ``dlv_t``
+   * - Completions
+     - receive processor ``CREDITS``, request 6, completion walk 8,
+       reclaim 8
+     - ``cpl_t``
+   * - Timer arms
+     - answer 4, RNR 2, request 6, reclaim 8
+     - ``arm_t``
+   * - Wakes
+     - request 6, answer 4, RNR 2
+     - ``wake_t``
+   * - ITT frees
+     - request 6, completion walk 8, reclaim 8
+     - index and pull flag
+   * - TTT frees
+     - answer 4, held-list walk 8, reclaim 8
+     - index
 
 Timer wheel
 -----------

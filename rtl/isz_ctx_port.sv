@@ -215,6 +215,9 @@ module isz_ctx_port #(
       assign release_view[view_lsb(seg)+:WIDTH] = rel_ctx[LSB+:WIDTH];
       assign release_data[LSB+:WIDTH] = stored_view[view_lsb(seg)+:WIDTH];
     end else begin : g_dropped
+      logic [WIDTH-1:0] unused_segment;
+
+      assign unused_segment = rel_ctx[LSB+:WIDTH];
       assign release_data[LSB+:WIDTH] = '0;
     end
   end

@@ -300,7 +300,7 @@ package isz_pkg;
   localparam seg_mask_t VIEW_RATE = '1;
 
   // ULP port view
-  localparam seg_mask_t VIEW_ULP = '1;
+  localparam seg_mask_t VIEW_ULP = seg_mask_t'((1 << SEG_CTL) | (1 << SEG_SND) | (1 << SEG_RWIN) | (1 << SEG_RCV) | (1 << SEG_TXN));
 
   // Configuration port view
   localparam seg_mask_t VIEW_CFG = '1;

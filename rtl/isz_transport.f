@@ -3,6 +3,7 @@ isz_rue_pkg.sv
 isz_loss_pkg.sv
 isz_rx_pkg.sv
 isz_tx_pkg.sv
+isz_txn_pkg.sv
 common/isz_rst_sync.sv
 common/isz_fifo.sv
 common/isz_skid.sv

@@ -486,7 +486,15 @@ module isz_transport #(
     cnt[CNT_STALE_RATE]  = rate_stale;
   end
 
-  // Transaction sublayer
+  // Transaction sublayer, on its own context views
+  isz_txn_pkg::ulp_view_t  txn_gnt_view;
+  isz_txn_pkg::ulp_view_t  txn_rel_view;
+  isz_txn_pkg::walk_view_t txn_walk_view;
+
+  assign txn_gnt_view      = isz_txn_pkg::ulp_view(gnt_ctx[PORT_ULP]);
+  assign rel_ctx[PORT_ULP] = isz_txn_pkg::ulp_expand(txn_rel_view);
+  assign txn_walk_view     = isz_txn_pkg::walk_view(cw_req_ctx);
+
   isz_txn #(
       .CFG  (CFG),
       .req_t(req_t),
@@ -530,7 +538,7 @@ module isz_transport #(
       .cw_req_valid   (cw_req_valid),
       .cw_req_ready   (cw_req_ready),
       .cw_req_conn    (cw_req_conn),
-      .cw_req_ctx     (cw_req_ctx),
+      .cw_req_ctx     (txn_walk_view),
       .cw_rsp_valid   (cw_rsp_valid),
       .cw_rsp_txn     (cw_rsp_txn),
       .cw_rsp_more    (cw_rsp_more),
@@ -539,11 +547,11 @@ module isz_transport #(
       .acq_conn       (acq_conn[PORT_ULP]),
       .gnt_valid      (gnt_valid[PORT_ULP]),
       .gnt_conn       (gnt_conn[PORT_ULP]),
-      .gnt_ctx        (gnt_ctx[PORT_ULP]),
+      .gnt_ctx        (txn_gnt_view),
       .rel_valid      (rel_valid[PORT_ULP]),
       .rel_conn       (rel_conn[PORT_ULP]),
       .rel_mask       (rel_mask[PORT_ULP]),
-      .rel_ctx        (rel_ctx[PORT_ULP]),
+      .rel_ctx        (txn_rel_view),
       .itt_alloc_valid(itt_alloc_valid),
       .itt_alloc_ready(itt_alloc_ready),
       .itt_alloc_idx  (itt_alloc_idx),

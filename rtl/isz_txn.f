@@ -1,5 +1,8 @@
 isz_pkg.sv
+isz_txn_pkg.sv
 common/isz_fifo.sv
+common/isz_ram_1r1w.sv
+common/isz_fifo_ram.sv
 common/isz_skid.sv
 common/isz_rr_arb.sv
 isz_txn_queue.sv

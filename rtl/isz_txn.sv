@@ -8,126 +8,126 @@ module isz_txn #(
     parameter type cpl_t = isz_pkg::ulp_cpl_t,
     parameter int CREDITS = 16
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                                            init_done,
-    input  isz_pkg::time_t                                  now,
-    input  isz_pkg::params_t                                params,
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               init_done,
+    input  isz_pkg::time_t                                     now,
+    input  isz_pkg::params_t                                   params,
     // ULP streams
-    input  logic                                            req_valid,
-    output logic                                            req_ready,
-    input  req_t                                            req,
-    input  logic                                            rsp_valid,
-    output logic                                            rsp_ready,
-    input  rsp_t                                            rsp,
-    output logic                                            dlv_valid,
-    input  logic                                            dlv_ready,
-    output dlv_t                                            dlv,
-    output logic                                            cpl_valid,
-    input  logic                                            cpl_ready,
-    output cpl_t                                            cpl,
-    output logic                                            pull_credit,
+    input  logic                                               req_valid,
+    output logic                                               req_ready,
+    input  req_t                                               req,
+    input  logic                                               rsp_valid,
+    output logic                                               rsp_ready,
+    input  rsp_t                                               rsp,
+    output logic                                               dlv_valid,
+    input  logic                                               dlv_ready,
+    output dlv_t                                               dlv,
+    output logic                                               cpl_valid,
+    input  logic                                               cpl_ready,
+    output cpl_t                                               cpl,
+    output logic                                               pull_credit,
     // Deliveries and completions from the receive processor
-    input  logic                                            rxd_valid,
-    input  dlv_t                                            rxd,
-    output logic                                            rxd_credit,
-    input  logic                                            rxc_valid,
-    input  cpl_t                                            rxc,
-    output logic                                            rxc_credit,
+    input  logic                                               rxd_valid,
+    input  dlv_t                                               rxd,
+    output logic                                               rxd_credit,
+    input  logic                                               rxc_valid,
+    input  cpl_t                                               rxc,
+    output logic                                               rxc_credit,
     // Held-list walk requests
-    input  logic                                            held_valid,
-    output logic                                            held_ready,
-    input  isz_pkg::conn_t                                  held_conn,
+    input  logic                                               held_valid,
+    output logic                                               held_ready,
+    input  isz_pkg::conn_t                                     held_conn,
     // Teardown walks from the command port, reclaims from loss recovery
-    input  logic                                            teardown_valid,
-    output logic                                            teardown_ready,
-    input  isz_pkg::conn_t                                  teardown_conn,
-    input  logic                                            reclaim_valid,
-    output logic                                            reclaim_ready,
-    input  isz_pkg::conn_t                                  reclaim_conn,
+    input  logic                                               teardown_valid,
+    output logic                                               teardown_ready,
+    input  isz_pkg::conn_t                                     teardown_conn,
+    input  logic                                               reclaim_valid,
+    output logic                                               reclaim_ready,
+    input  isz_pkg::conn_t                                     reclaim_conn,
     // Completion walk service
-    input  logic                                            cw_req_valid,
-    output logic                                            cw_req_ready,
-    input  isz_pkg::conn_t                                  cw_req_conn,
-    input  isz_pkg::ctx_t                                   cw_req_ctx,
-    output logic                                            cw_rsp_valid,
-    output isz_pkg::ctx_txn_t                               cw_rsp_txn,
-    output logic                                            cw_rsp_more,
+    input  logic                                               cw_req_valid,
+    output logic                                               cw_req_ready,
+    input  isz_pkg::conn_t                                     cw_req_conn,
+    input  isz_txn_pkg::walk_view_t                            cw_req_ctx,
+    output logic                                               cw_rsp_valid,
+    output isz_pkg::ctx_txn_t                                  cw_rsp_txn,
+    output logic                                               cw_rsp_more,
     // Context store, ULP port
-    output logic                                            acq_valid,
-    input  logic                                            acq_ready,
-    output isz_pkg::conn_t                                  acq_conn,
-    input  logic                                            gnt_valid,
-    input  isz_pkg::conn_t                                  gnt_conn,
-    input  isz_pkg::ctx_t                                   gnt_ctx,
-    output logic                                            rel_valid,
-    output isz_pkg::conn_t                                  rel_conn,
-    output isz_pkg::seg_mask_t                              rel_mask,
-    output isz_pkg::ctx_t                                   rel_ctx,
+    output logic                                               acq_valid,
+    input  logic                                               acq_ready,
+    output isz_pkg::conn_t                                     acq_conn,
+    input  logic                                               gnt_valid,
+    input  isz_pkg::conn_t                                     gnt_conn,
+    input  isz_txn_pkg::ulp_view_t                             gnt_ctx,
+    output logic                                               rel_valid,
+    output isz_pkg::conn_t                                     rel_conn,
+    output isz_pkg::seg_mask_t                                 rel_mask,
+    output isz_txn_pkg::ulp_view_t                             rel_ctx,
     // ITT pool
-    input  logic                                            itt_alloc_valid,
-    output logic                                            itt_alloc_ready,
-    input  isz_pkg::pidx_t                                  itt_alloc_idx,
-    input  logic                 [       isz_pkg::POOL_W:0] itt_level,
-    output logic                                            itt_req_valid,
-    input  logic                                            itt_req_ready,
-    output logic                                            itt_req_write,
-    output isz_pkg::pidx_t                                  itt_req_idx,
-    output logic                 [ isz_pkg::ITT_GROUPS-1:0] itt_req_mask,
-    output isz_pkg::itt_t                                   itt_req_wdata,
-    input  logic                                            itt_rsp_valid,
-    input  isz_pkg::itt_t                                   itt_rsp_rdata,
-    output logic                                            itw_req_valid,
-    input  logic                                            itw_req_ready,
-    output logic                                            itw_req_write,
-    output isz_pkg::pidx_t                                  itw_req_idx,
-    output logic                 [ isz_pkg::ITT_GROUPS-1:0] itw_req_mask,
-    output isz_pkg::itt_t                                   itw_req_wdata,
-    input  logic                                            itw_rsp_valid,
-    input  isz_pkg::itt_t                                   itw_rsp_rdata,
-    output logic                                            itt_free_valid,
-    input  logic                                            itt_free_ready,
-    output isz_pkg::pidx_t                                  itt_free_idx,
+    input  logic                                               itt_alloc_valid,
+    output logic                                               itt_alloc_ready,
+    input  isz_pkg::pidx_t                                     itt_alloc_idx,
+    input  logic                    [       isz_pkg::POOL_W:0] itt_level,
+    output logic                                               itt_req_valid,
+    input  logic                                               itt_req_ready,
+    output logic                                               itt_req_write,
+    output isz_pkg::pidx_t                                     itt_req_idx,
+    output logic                    [ isz_pkg::ITT_GROUPS-1:0] itt_req_mask,
+    output isz_pkg::itt_t                                      itt_req_wdata,
+    input  logic                                               itt_rsp_valid,
+    input  isz_pkg::itt_t                                      itt_rsp_rdata,
+    output logic                                               itw_req_valid,
+    input  logic                                               itw_req_ready,
+    output logic                                               itw_req_write,
+    output isz_pkg::pidx_t                                     itw_req_idx,
+    output logic                    [ isz_pkg::ITT_GROUPS-1:0] itw_req_mask,
+    output isz_pkg::itt_t                                      itw_req_wdata,
+    input  logic                                               itw_rsp_valid,
+    input  isz_pkg::itt_t                                      itw_rsp_rdata,
+    output logic                                               itt_free_valid,
+    input  logic                                               itt_free_ready,
+    output isz_pkg::pidx_t                                     itt_free_idx,
     // TTT pool
-    output logic                                            ttt_req_valid,
-    input  logic                                            ttt_req_ready,
-    output logic                                            ttt_req_write,
-    output isz_pkg::pidx_t                                  ttt_req_idx,
-    output logic                 [ isz_pkg::TTT_GROUPS-1:0] ttt_req_mask,
-    output isz_pkg::ttt_t                                   ttt_req_wdata,
-    input  logic                                            ttt_rsp_valid,
-    input  isz_pkg::ttt_t                                   ttt_rsp_rdata,
-    output logic                                            ttt_free_valid,
-    input  logic                                            ttt_free_ready,
-    output isz_pkg::pidx_t                                  ttt_free_idx,
+    output logic                                               ttt_req_valid,
+    input  logic                                               ttt_req_ready,
+    output logic                                               ttt_req_write,
+    output isz_pkg::pidx_t                                     ttt_req_idx,
+    output logic                    [ isz_pkg::TTT_GROUPS-1:0] ttt_req_mask,
+    output isz_pkg::ttt_t                                      ttt_req_wdata,
+    input  logic                                               ttt_rsp_valid,
+    input  isz_pkg::ttt_t                                      ttt_rsp_rdata,
+    output logic                                               ttt_free_valid,
+    input  logic                                               ttt_free_ready,
+    output isz_pkg::pidx_t                                     ttt_free_idx,
     // Descriptor pool
-    output logic                                            desc_req_valid,
-    input  logic                                            desc_req_ready,
-    output logic                                            desc_req_write,
-    output isz_pkg::pidx_t                                  desc_req_idx,
-    output logic                 [isz_pkg::DESC_GROUPS-1:0] desc_req_mask,
-    output isz_pkg::desc_t                                  desc_req_wdata,
-    input  logic                                            desc_rsp_valid,
-    input  isz_pkg::desc_t                                  desc_rsp_rdata,
-    output logic                                            desc_free_valid,
-    input  logic                                            desc_free_ready,
-    output isz_pkg::pidx_t                                  desc_free_idx,
+    output logic                                               desc_req_valid,
+    input  logic                                               desc_req_ready,
+    output logic                                               desc_req_write,
+    output isz_pkg::pidx_t                                     desc_req_idx,
+    output logic                    [isz_pkg::DESC_GROUPS-1:0] desc_req_mask,
+    output isz_pkg::desc_t                                     desc_req_wdata,
+    input  logic                                               desc_rsp_valid,
+    input  isz_pkg::desc_t                                     desc_rsp_rdata,
+    output logic                                               desc_free_valid,
+    input  logic                                               desc_free_ready,
+    output isz_pkg::pidx_t                                     desc_free_idx,
     // Timers
-    output logic                                            arm_valid,
-    input  logic                                            arm_ready,
-    output isz_pkg::arm_t                                   arm,
-    input  logic                                            fire_valid,
-    output logic                                            fire_ready,
-    input  isz_pkg::conn_t                                  fire_conn,
-    input  isz_pkg::timer_kind_e                            fire_kind,
+    output logic                                               arm_valid,
+    input  logic                                               arm_ready,
+    output isz_pkg::arm_t                                      arm,
+    input  logic                                               fire_valid,
+    output logic                                               fire_ready,
+    input  isz_pkg::conn_t                                     fire_conn,
+    input  isz_pkg::timer_kind_e                               fire_kind,
     // Scheduler wake
-    output logic                                            wake_valid,
-    input  logic                                            wake_ready,
-    output isz_pkg::wake_t                                  wake,
+    output logic                                               wake_valid,
+    input  logic                                               wake_ready,
+    output isz_pkg::wake_t                                     wake,
     // Counters, error queue
-    output isz_pkg::cnt_evt_t                               cnt,
-    output logic                                            errq_valid,
-    output isz_pkg::errq_entry_t                            errq
+    output isz_pkg::cnt_evt_t                                  cnt,
+    output logic                                               errq_valid,
+    output isz_pkg::errq_entry_t                               errq
 );
 
   import isz_pkg::*;
@@ -230,7 +230,7 @@ module isz_txn #(
 
   // Release arbitration, one per cycle
   logic [ENGINES-1:0] rel_pick;
-  ctx_t               rel_next;
+  isz_txn_pkg::ulp_view_t rel_next;
 
   isz_rr_arb #(
       .N(ENGINES)
@@ -244,20 +244,17 @@ module isz_txn #(
 
   assign engine_rel_ready = rel_pick;
 
+  // The store writes only masked segments, so a segment with one writer needs no select
   always_comb begin
-    rel_next = '0;
+    rel_next.ctl  = reclaim_rel_ctl;
+    rel_next.snd  = reclaim_rel_snd;
+    rel_next.rwin = answer_rel_rwin;
+    rel_next.rcv  = answer_rel_rcv & {$bits(ctx_rcv_t) {rel_pick[E_ANSWER]}};
+    rel_next.rcv |= held_rel_rcv & {$bits(ctx_rcv_t) {rel_pick[E_HELD]}};
+    rel_next.rcv |= reclaim_rel_rcv & {$bits(ctx_rcv_t) {rel_pick[E_RECLAIM]}};
+    rel_next.txn = '0;
     for (int n = 0; n < ENGINES; n++) begin
-      if (rel_pick[n]) rel_next.txn = engine_rel_txn[n];
-    end
-    if (rel_pick[E_ANSWER]) begin
-      rel_next.rcv  = answer_rel_rcv;
-      rel_next.rwin = answer_rel_rwin;
-    end
-    if (rel_pick[E_HELD]) rel_next.rcv = held_rel_rcv;
-    if (rel_pick[E_RECLAIM]) begin
-      rel_next.ctl = reclaim_rel_ctl;
-      rel_next.snd = reclaim_rel_snd;
-      rel_next.rcv = reclaim_rel_rcv;
+      rel_next.txn |= engine_rel_txn[n] & {$bits(ctx_txn_t) {rel_pick[n]}};
     end
   end
 
@@ -397,7 +394,7 @@ module isz_txn #(
   isz_txn_queue #(
       .T      (dlv_t),
       .WRITERS(3),
-      .DEPTH  (CREDITS + HELD_CREDITS + RNR_CREDITS)
+      .SHARE  ('{CREDITS, HELD_CREDITS, RNR_CREDITS, 0})
   ) u_dlv_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -412,7 +409,7 @@ module isz_txn #(
   isz_txn_queue #(
       .T      (cpl_t),
       .WRITERS(4),
-      .DEPTH  (CREDITS + REQUEST_CREDITS + WALK_CREDITS + RECLAIM_CREDITS)
+      .SHARE  ('{CREDITS, REQUEST_CREDITS, WALK_CREDITS, RECLAIM_CREDITS})
   ) u_cpl_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -427,7 +424,7 @@ module isz_txn #(
   isz_txn_queue #(
       .T      (wake_t),
       .WRITERS(3),
-      .DEPTH  (REQUEST_CREDITS + ANSWER_CREDITS + RNR_CREDITS)
+      .SHARE  ('{REQUEST_CREDITS, ANSWER_CREDITS, RNR_CREDITS, 0})
   ) u_wake_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -442,7 +439,7 @@ module isz_txn #(
   isz_txn_queue #(
       .T      (arm_t),
       .WRITERS(4),
-      .DEPTH  (ANSWER_CREDITS + RNR_CREDITS + REQUEST_CREDITS + RECLAIM_CREDITS)
+      .SHARE  ('{ANSWER_CREDITS, RNR_CREDITS, REQUEST_CREDITS, RECLAIM_CREDITS})
   ) u_arm_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -457,7 +454,7 @@ module isz_txn #(
   isz_txn_queue #(
       .T      (itt_free_t),
       .WRITERS(3),
-      .DEPTH  (REQUEST_CREDITS + WALK_CREDITS + RECLAIM_CREDITS)
+      .SHARE  ('{REQUEST_CREDITS, WALK_CREDITS, RECLAIM_CREDITS, 0})
   ) u_itt_free_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -477,7 +474,7 @@ module isz_txn #(
   isz_txn_queue #(
       .T      (pidx_t),
       .WRITERS(3),
-      .DEPTH  (ANSWER_CREDITS + HELD_CREDITS + RECLAIM_CREDITS)
+      .SHARE  ('{ANSWER_CREDITS, HELD_CREDITS, RECLAIM_CREDITS, 0})
   ) u_ttt_free_queue (
       .clk    (clk),
       .rst_n  (rst_n),

@@ -7,52 +7,52 @@ module isz_txn_answer #(
     parameter int OUTPUT_CREDITS = 4,
     localparam int CREDIT_W = $clog2(OUTPUT_CREDITS + 1)
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         init_done,
-    input  isz_pkg::time_t                               now,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             init_done,
+    input  isz_pkg::time_t                                   now,
     // ULP answers
-    input  logic                                         rsp_valid,
-    output logic                                         rsp_ready,
-    input  rsp_t                                         rsp,
+    input  logic                                             rsp_valid,
+    output logic                                             rsp_ready,
+    input  rsp_t                                             rsp,
     // Context lock
-    output logic                                         acq_valid,
-    input  logic                                         acq_ready,
-    output isz_pkg::conn_t                               acq_conn,
-    input  logic                                         gnt_valid,
-    input  isz_pkg::conn_t                               gnt_conn,
-    input  isz_pkg::ctx_t                                gnt_ctx,
-    output logic                                         rel_valid,
-    input  logic                                         rel_ready,
-    output isz_pkg::conn_t                               rel_conn,
-    output isz_pkg::seg_mask_t                           rel_mask,
-    output isz_pkg::ctx_rcv_t                            rel_rcv,
-    output isz_pkg::ctx_rwin_t                           rel_rwin,
-    output isz_pkg::ctx_txn_t                            rel_txn,
+    output logic                                             acq_valid,
+    input  logic                                             acq_ready,
+    output isz_pkg::conn_t                                   acq_conn,
+    input  logic                                             gnt_valid,
+    input  isz_pkg::conn_t                                   gnt_conn,
+    input  isz_txn_pkg::ulp_view_t                           gnt_ctx,
+    output logic                                             rel_valid,
+    input  logic                                             rel_ready,
+    output isz_pkg::conn_t                                   rel_conn,
+    output isz_pkg::seg_mask_t                               rel_mask,
+    output isz_pkg::ctx_rcv_t                                rel_rcv,
+    output isz_pkg::ctx_rwin_t                               rel_rwin,
+    output isz_pkg::ctx_txn_t                                rel_txn,
     // TTT access
-    output logic                                         ttt_valid,
-    input  logic                                         ttt_ready,
-    output logic                                         ttt_write,
-    output isz_pkg::pidx_t                               ttt_idx,
-    output logic               [isz_pkg::TTT_GROUPS-1:0] ttt_mask,
-    output isz_pkg::ttt_t                                ttt_wdata,
-    input  logic                                         ttt_rsp_valid,
-    input  isz_pkg::ttt_t                                ttt_rsp_rdata,
+    output logic                                             ttt_valid,
+    input  logic                                             ttt_ready,
+    output logic                                             ttt_write,
+    output isz_pkg::pidx_t                                   ttt_idx,
+    output logic                   [isz_pkg::TTT_GROUPS-1:0] ttt_mask,
+    output isz_pkg::ttt_t                                    ttt_wdata,
+    input  logic                                             ttt_rsp_valid,
+    input  isz_pkg::ttt_t                                    ttt_rsp_rdata,
     // Output queues
-    output logic                                         wake_valid,
-    output isz_pkg::wake_t                               wake_data,
-    input  logic                                         wake_popped,
-    output logic                                         arm_valid,
-    output isz_pkg::arm_t                                arm_data,
-    input  logic                                         arm_popped,
-    output logic                                         free_valid,
-    output isz_pkg::pidx_t                               free_data,
-    input  logic                                         free_popped,
-    output logic                                         held_valid,
-    output isz_pkg::conn_t                               held_conn,
-    input  logic                                         held_popped,
+    output logic                                             wake_valid,
+    output isz_pkg::wake_t                                   wake_data,
+    input  logic                                             wake_popped,
+    output logic                                             arm_valid,
+    output isz_pkg::arm_t                                    arm_data,
+    input  logic                                             arm_popped,
+    output logic                                             free_valid,
+    output isz_pkg::pidx_t                                   free_data,
+    input  logic                                             free_popped,
+    output logic                                             held_valid,
+    output isz_pkg::conn_t                                   held_conn,
+    input  logic                                             held_popped,
     // Stale answer count
-    output logic                                         stale
+    output logic                                             stale
 );
 
   import isz_pkg::*;
@@ -78,7 +78,7 @@ module isz_txn_answer #(
 
   typedef struct packed {
     conn_t     conn;
-    ctx_ctl_t  ctl;
+    logic      ordered;
     ctx_rcv_t  rcv;
     ctx_rwin_t rwin;
     ctx_txn_t  txn;
@@ -190,9 +190,10 @@ module isz_txn_answer #(
     early_2 <= early_1;
   end
 
-  isz_fifo #(
-      .T    (answer_t),
-      .DEPTH(WAIT_DEPTH)
+  isz_fifo_ram #(
+      .T             (answer_t),
+      .DEPTH         (WAIT_DEPTH),
+      .MACRO_MIN_BITS(256)
   ) u_waiting (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -216,30 +217,74 @@ module isz_txn_answer #(
                       held_credits != '0;
 
   // Answers under lock, oldest first
-  answer_t   slot_answer[SLOTS];
-  lock_ctx_t slot_lock  [SLOTS];
-  ptr_t      tail_ptr;
-  ptr_t      grant_ptr;
-  ptr_t      read_ptr;
-  ptr_t      decide_ptr;
-  ptr_t      head_ptr;
-  logic      slots_full;
+  typedef struct packed {
+    conn_t conn;
+    pidx_t ttt_idx;
+  } slot_t;
+
+  slot_t slots      [SLOTS];
+  ptr_t  tail_ptr;
+  ptr_t  grant_ptr;
+  ptr_t  read_ptr;
+  ptr_t  decide_ptr;
+  ptr_t  head_ptr;
+  logic  slots_full;
 
   assign slots_full = (tail_ptr - head_ptr) == ptr_t'(SLOTS);
   assign acq_valid  = waiting_valid && !slots_full && credits_ok;
   assign acq_conn   = waiting.conn;
   assign acquire    = acq_valid && acq_ready;
 
+  // Keep the answers and the granted views in RAMs until they are decided. The decide
+  // stage reads them no earlier than the fourth cycle after the write, because the grant
+  // comes after the acquire and the entry is read again after the grant.
+  lock_ctx_t             granted;
+  lock_ctx_t             lock;
+  answer_t               answer;
+  logic                  load;
+  logic      [PTR_W-1:0] decide_next;
+
+  assign granted.conn    = gnt_conn;
+  assign granted.ordered = gnt_ctx.ctl.ordered;
+  assign granted.rcv     = gnt_ctx.rcv;
+  assign granted.rwin    = gnt_ctx.rwin;
+  assign granted.txn     = gnt_ctx.txn;
+  assign decide_next     = decide_ptr[PTR_W-1:0] + PTR_W'(load);
+
   always_ff @(posedge clk) begin
-    if (acquire) slot_answer[tail_ptr[PTR_W-1:0]] <= waiting;
-    if (gnt_valid) begin
-      slot_lock[grant_ptr[PTR_W-1:0]].conn <= gnt_conn;
-      slot_lock[grant_ptr[PTR_W-1:0]].ctl  <= gnt_ctx.ctl;
-      slot_lock[grant_ptr[PTR_W-1:0]].rcv  <= gnt_ctx.rcv;
-      slot_lock[grant_ptr[PTR_W-1:0]].rwin <= gnt_ctx.rwin;
-      slot_lock[grant_ptr[PTR_W-1:0]].txn  <= gnt_ctx.txn;
+    if (acquire) begin
+      slots[tail_ptr[PTR_W-1:0]].conn    <= waiting.conn;
+      slots[tail_ptr[PTR_W-1:0]].ttt_idx <= waiting.rsp.ttt_idx;
     end
   end
+
+  isz_ram_1r1w #(
+      .DEPTH         (SLOTS),
+      .WIDTH         ($bits(answer_t)),
+      .MACRO_MIN_BITS(256)
+  ) u_answers (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(decide_next),
+      .rdata(answer),
+      .we   (acquire),
+      .waddr(tail_ptr[PTR_W-1:0]),
+      .wdata(waiting)
+  );
+
+  isz_ram_1r1w #(
+      .DEPTH         (SLOTS),
+      .WIDTH         ($bits(lock_ctx_t)),
+      .MACRO_MIN_BITS(256)
+  ) u_locks (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(decide_next),
+      .rdata(lock),
+      .we   (gnt_valid),
+      .waddr(grant_ptr[PTR_W-1:0]),
+      .wdata(granted)
+  );
 
   // Read the entry again under the lock
   logic                    data_ready;
@@ -249,7 +294,6 @@ module isz_txn_answer #(
   logic [             1:0] reread_count;
   logic                    reread_room;
   logic                    reread_want;
-  logic                    load;
 
   assign reread_count = 2'(flight_1.valid && !flight_1.early) +
                         2'(flight_2.valid && !flight_2.early);
@@ -272,8 +316,6 @@ module isz_txn_answer #(
   );
 
   // Decide stage
-  answer_t                 answer;
-  lock_ctx_t               lock;
   ttt_t                    e;
   pidx_t                   idx;
   logic                    fresh;
@@ -295,8 +337,6 @@ module isz_txn_answer #(
   logic       [WRITES-1:0] plan_need;
   ttt_dyn_t                plan_dyn;
 
-  assign answer = slot_answer[decide_ptr[PTR_W-1:0]];
-  assign lock = slot_lock[decide_ptr[PTR_W-1:0]];
   assign e = data_entry;
   assign idx = answer.rsp.ttt_idx;
 
@@ -314,8 +354,7 @@ module isz_txn_answer #(
   assign act_wait = fresh && !closed && !push && rnr;
 
   // Hold later RSNs behind an RNR on an ordered connection
-  assign block_set = fresh && !closed && rnr && lock.ctl.ordered &&
-                     (!lock.rcv.rnr_blocked || psn_lt(
+  assign block_set = fresh && !closed && rnr && lock.ordered && (!lock.rcv.rnr_blocked || psn_lt(
       e.st.rsn, lock.rcv.rnr_blocked_rsn
   ));
   assign block_clear = fresh && (closed || !rnr) && lock.rcv.rnr_blocked &&
@@ -446,9 +485,12 @@ module isz_txn_answer #(
     end
   end
 
+  lock_ctx_t p_lock;
+
   always_ff @(posedge clk) begin
     if (load) begin
       p_slot <= decide_ptr[PTR_W-1:0];
+      p_lock <= lock;
       for (int w = 0; w < WRITES; w++) p_write[w] <= plan_write[w];
       p_dyn <= plan_dyn;
       p_mask <= '0;
@@ -528,7 +570,7 @@ module isz_txn_answer #(
     ttt_wdata     = '0;
     ttt_wdata.dyn = p_dyn;
     ttt_mask      = '0;
-    if (locked_read) ttt_idx = slot_answer[read_ptr[PTR_W-1:0]].rsp.ttt_idx;
+    if (locked_read) ttt_idx = slots[read_ptr[PTR_W-1:0]].ttt_idx;
     else ttt_idx = front.ttt_idx;
     for (int w = 0; w < WRITES; w++) begin
       if (write_pick[w]) begin
@@ -546,15 +588,12 @@ module isz_txn_answer #(
   // Share the port: writes, then reads under lock, then early reads
   assign entry_write = p_busy && write_left != '0;
   assign locked_read = !entry_write && reread_want;
-  assign early_read  = !entry_write && !reread_want && front_valid && front_in_range && early_room;
-  assign ttt_valid   = entry_write || reread_want || (front_valid && front_in_range && early_room);
-  assign ttt_write   = entry_write;
-  assign port_take   = ttt_valid && ttt_ready;
+  assign early_read = !entry_write && !reread_want && front_valid && front_in_range && early_room;
+  assign ttt_valid = entry_write || reread_want || (front_valid && front_in_range && early_room);
+  assign ttt_write = entry_write;
+  assign port_take = ttt_valid && ttt_ready;
 
   // Release with the new segments
-  lock_ctx_t p_lock;
-
-  assign p_lock = slot_lock[p_slot];
   assign rel_valid = p_busy && !p_fresh && write_left == '0;
   assign rel_conn = p_lock.conn;
   assign rel_mask = p_mask;
@@ -587,7 +626,7 @@ module isz_txn_answer #(
   assign arm_data.cancel = 1'b0;
   assign arm_data.deadline = p_arm_now ? now : deadline_of(p_dyn.due, now);
   assign free_valid = finish && p_free;
-  assign free_data = slot_answer[p_slot].rsp.ttt_idx;
+  assign free_data = slots[p_slot].ttt_idx;
   assign held_valid = finish && p_held;
   assign held_conn = p_lock.conn;
   assign stale            = early_drop || (flight_2.valid && flight_2.early && !early_fresh) ||
@@ -629,10 +668,15 @@ module isz_txn_answer #(
     end
   end
 
-  // Fields this engine leaves alone
+  // Segment that only the reclaim walk changes
+  logic unused_segment;
+
+  assign unused_segment = ^gnt_ctx.snd;
+
+  // Links this engine writes but never follows, and lock fields read at the decision only
   logic unused_fields;
 
-  assign unused_fields = ^{gnt_ctx, lock.conn, e.nack_next, e.nack_prev, e.work_next, p_lock.ctl};
+  assign unused_fields = ^{lock.conn, p_lock.ordered, e.nack_next, e.nack_prev, e.work_next};
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random
@@ -663,7 +707,7 @@ module isz_txn_answer #(
 
   a_grant_expected :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      gnt_valid |-> grant_ptr != tail_ptr && gnt_conn == slot_answer[grant_ptr[PTR_W-1:0]].conn);
+      gnt_valid |-> grant_ptr != tail_ptr && gnt_conn == slots[grant_ptr[PTR_W-1:0]].conn);
 
   a_pointers_ordered :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -677,6 +721,20 @@ module isz_txn_answer #(
 
   a_waiting_room :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) early_push |-> waiting_ready);
+
+  a_answer_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      load |-> !(acquire && tail_ptr[PTR_W-1:0] == decide_ptr[PTR_W-1:0]) &&
+      !$past(
+      acquire && tail_ptr[PTR_W-1:0] == decide_next
+  ));
+
+  a_lock_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      load |-> !(gnt_valid && grant_ptr[PTR_W-1:0] == decide_ptr[PTR_W-1:0]) &&
+      !$past(
+      gnt_valid && grant_ptr[PTR_W-1:0] == decide_next
+  ));
 
   a_data_room :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

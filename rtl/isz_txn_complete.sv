@@ -6,33 +6,33 @@ module isz_txn_complete #(
     parameter int WALK_STEPS = 8,
     localparam int CREDIT_W = $clog2(OUTPUT_CREDITS + 1)
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        init_done,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              init_done,
     // Walk service
-    input  logic                                        cw_req_valid,
-    output logic                                        cw_req_ready,
-    input  isz_pkg::conn_t                              cw_req_conn,
-    input  isz_pkg::ctx_t                               cw_req_ctx,
-    output logic                                        cw_rsp_valid,
-    output isz_pkg::ctx_txn_t                           cw_rsp_txn,
-    output logic                                        cw_rsp_more,
+    input  logic                                              cw_req_valid,
+    output logic                                              cw_req_ready,
+    input  isz_pkg::conn_t                                    cw_req_conn,
+    input  isz_txn_pkg::walk_view_t                           cw_req_ctx,
+    output logic                                              cw_rsp_valid,
+    output isz_pkg::ctx_txn_t                                 cw_rsp_txn,
+    output logic                                              cw_rsp_more,
     // ITT reads
-    output logic                                        itw_req_valid,
-    input  logic                                        itw_req_ready,
-    output logic                                        itw_req_write,
-    output isz_pkg::pidx_t                              itw_req_idx,
-    output logic              [isz_pkg::ITT_GROUPS-1:0] itw_req_mask,
-    output isz_pkg::itt_t                               itw_req_wdata,
-    input  logic                                        itw_rsp_valid,
-    input  isz_pkg::itt_t                               itw_rsp_rdata,
+    output logic                                              itw_req_valid,
+    input  logic                                              itw_req_ready,
+    output logic                                              itw_req_write,
+    output isz_pkg::pidx_t                                    itw_req_idx,
+    output logic                    [isz_pkg::ITT_GROUPS-1:0] itw_req_mask,
+    output isz_pkg::itt_t                                     itw_req_wdata,
+    input  logic                                              itw_rsp_valid,
+    input  isz_pkg::itt_t                                     itw_rsp_rdata,
     // Output queues
-    output logic                                        cpl_valid,
-    output cpl_t                                        cpl_data,
-    input  logic                                        cpl_popped,
-    output logic                                        free_valid,
-    output logic              [      isz_pkg::POOL_W:0] free_data,
-    input  logic                                        free_popped
+    output logic                                              cpl_valid,
+    output cpl_t                                              cpl_data,
+    input  logic                                              cpl_popped,
+    output logic                                              free_valid,
+    output logic                    [      isz_pkg::POOL_W:0] free_data,
+    input  logic                                              free_popped
 );
 
   import isz_pkg::*;
@@ -221,7 +221,7 @@ module isz_txn_complete #(
   // Fields this walk leaves alone
   logic unused_fields;
 
-  assign unused_fields = ^{cw_req_conn, cw_req_ctx, e.q_next};
+  assign unused_fields = ^{cw_req_conn, e.q_next};
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random

@@ -7,45 +7,45 @@ module isz_txn_held #(
     parameter int INNER_CREDITS = 4,
     localparam int CREDIT_W = $clog2(OUTPUT_CREDITS + 1)
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         init_done,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             init_done,
     // Walk requests from the receive side and from the answer engine
-    input  logic                                         held_valid,
-    output logic                                         held_ready,
-    input  isz_pkg::conn_t                               held_conn,
-    input  logic                                         inner_valid,
-    input  isz_pkg::conn_t                               inner_conn,
-    output logic                                         inner_popped,
+    input  logic                                             held_valid,
+    output logic                                             held_ready,
+    input  isz_pkg::conn_t                                   held_conn,
+    input  logic                                             inner_valid,
+    input  isz_pkg::conn_t                                   inner_conn,
+    output logic                                             inner_popped,
     // Context lock
-    output logic                                         acq_valid,
-    input  logic                                         acq_ready,
-    output isz_pkg::conn_t                               acq_conn,
-    input  logic                                         gnt_valid,
-    input  isz_pkg::conn_t                               gnt_conn,
-    input  isz_pkg::ctx_t                                gnt_ctx,
-    output logic                                         rel_valid,
-    input  logic                                         rel_ready,
-    output isz_pkg::conn_t                               rel_conn,
-    output isz_pkg::seg_mask_t                           rel_mask,
-    output isz_pkg::ctx_rcv_t                            rel_rcv,
-    output isz_pkg::ctx_txn_t                            rel_txn,
+    output logic                                             acq_valid,
+    input  logic                                             acq_ready,
+    output isz_pkg::conn_t                                   acq_conn,
+    input  logic                                             gnt_valid,
+    input  isz_pkg::conn_t                                   gnt_conn,
+    input  isz_txn_pkg::ulp_view_t                           gnt_ctx,
+    output logic                                             rel_valid,
+    input  logic                                             rel_ready,
+    output isz_pkg::conn_t                                   rel_conn,
+    output isz_pkg::seg_mask_t                               rel_mask,
+    output isz_pkg::ctx_rcv_t                                rel_rcv,
+    output isz_pkg::ctx_txn_t                                rel_txn,
     // TTT access
-    output logic                                         ttt_valid,
-    input  logic                                         ttt_ready,
-    output logic                                         ttt_write,
-    output isz_pkg::pidx_t                               ttt_idx,
-    output logic               [isz_pkg::TTT_GROUPS-1:0] ttt_mask,
-    output isz_pkg::ttt_t                                ttt_wdata,
-    input  logic                                         ttt_rsp_valid,
-    input  isz_pkg::ttt_t                                ttt_rsp_rdata,
+    output logic                                             ttt_valid,
+    input  logic                                             ttt_ready,
+    output logic                                             ttt_write,
+    output isz_pkg::pidx_t                                   ttt_idx,
+    output logic                   [isz_pkg::TTT_GROUPS-1:0] ttt_mask,
+    output isz_pkg::ttt_t                                    ttt_wdata,
+    input  logic                                             ttt_rsp_valid,
+    input  isz_pkg::ttt_t                                    ttt_rsp_rdata,
     // Output queues
-    output logic                                         dlv_valid,
-    output dlv_t                                         dlv_data,
-    input  logic                                         dlv_popped,
-    output logic                                         free_valid,
-    output isz_pkg::pidx_t                               free_data,
-    input  logic                                         free_popped
+    output logic                                             dlv_valid,
+    output dlv_t                                             dlv_data,
+    input  logic                                             dlv_popped,
+    output logic                                             free_valid,
+    output isz_pkg::pidx_t                                   free_data,
+    input  logic                                             free_popped
 );
 
   import isz_pkg::*;
@@ -122,7 +122,7 @@ module isz_txn_held #(
   isz_txn_queue #(
       .T      (inner_t),
       .WRITERS(1),
-      .DEPTH  (INNER_CREDITS)
+      .SHARE  ('{INNER_CREDITS, 0, 0, 0})
   ) u_inner (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -521,10 +521,15 @@ module isz_txn_held #(
     end
   end
 
-  // Fields this engine leaves alone
+  // Segments that only other engines change
+  logic unused_segments;
+
+  assign unused_segments = ^{gnt_ctx.rwin, gnt_ctx.snd};
+
+  // NACK links this walk never follows
   logic unused_fields;
 
-  assign unused_fields = ^{gnt_ctx, entry.nack_next, entry.nack_prev};
+  assign unused_fields = ^{entry.nack_next, entry.nack_prev};
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random

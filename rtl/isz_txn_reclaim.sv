@@ -9,77 +9,77 @@ module isz_txn_reclaim #(
     localparam int CREDIT_W = $clog2(OUTPUT_CREDITS + 1),
     localparam int ARM_CREDIT_W = $clog2(ARM_CREDITS + 1)
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic                                           init_done,
-    input  isz_pkg::time_t                                 now,
-    input  isz_pkg::params_t                               params,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             init_done,
+    input  isz_pkg::time_t                                   now,
+    input  isz_pkg::params_t                                 params,
     // Walk requests
-    input  logic                                           teardown_valid,
-    output logic                                           teardown_ready,
-    input  isz_pkg::conn_t                                 teardown_conn,
-    input  logic                                           reclaim_valid,
-    output logic                                           reclaim_ready,
-    input  isz_pkg::conn_t                                 reclaim_conn,
-    input  logic                                           fire_valid,
-    output logic                                           fire_ready,
-    input  isz_pkg::conn_t                                 fire_conn,
+    input  logic                                             teardown_valid,
+    output logic                                             teardown_ready,
+    input  isz_pkg::conn_t                                   teardown_conn,
+    input  logic                                             reclaim_valid,
+    output logic                                             reclaim_ready,
+    input  isz_pkg::conn_t                                   reclaim_conn,
+    input  logic                                             fire_valid,
+    output logic                                             fire_ready,
+    input  isz_pkg::conn_t                                   fire_conn,
     // Context lock
-    output logic                                           acq_valid,
-    input  logic                                           acq_ready,
-    output isz_pkg::conn_t                                 acq_conn,
-    input  logic                                           gnt_valid,
-    input  isz_pkg::conn_t                                 gnt_conn,
-    input  isz_pkg::ctx_t                                  gnt_ctx,
-    output logic                                           rel_valid,
-    input  logic                                           rel_ready,
-    output isz_pkg::conn_t                                 rel_conn,
-    output isz_pkg::seg_mask_t                             rel_mask,
-    output isz_pkg::ctx_ctl_t                              rel_ctl,
-    output isz_pkg::ctx_snd_t                              rel_snd,
-    output isz_pkg::ctx_rcv_t                              rel_rcv,
-    output isz_pkg::ctx_txn_t                              rel_txn,
+    output logic                                             acq_valid,
+    input  logic                                             acq_ready,
+    output isz_pkg::conn_t                                   acq_conn,
+    input  logic                                             gnt_valid,
+    input  isz_pkg::conn_t                                   gnt_conn,
+    input  isz_txn_pkg::ulp_view_t                           gnt_ctx,
+    output logic                                             rel_valid,
+    input  logic                                             rel_ready,
+    output isz_pkg::conn_t                                   rel_conn,
+    output isz_pkg::seg_mask_t                               rel_mask,
+    output isz_pkg::ctx_ctl_t                                rel_ctl,
+    output isz_pkg::ctx_snd_t                                rel_snd,
+    output isz_pkg::ctx_rcv_t                                rel_rcv,
+    output isz_pkg::ctx_txn_t                                rel_txn,
     // ITT reads
-    output logic                                           itt_valid,
-    input  logic                                           itt_ready,
-    output isz_pkg::pidx_t                                 itt_idx,
-    input  logic                                           itt_rsp_valid,
-    input  isz_pkg::itt_t                                  itt_rsp_rdata,
+    output logic                                             itt_valid,
+    input  logic                                             itt_ready,
+    output isz_pkg::pidx_t                                   itt_idx,
+    input  logic                                             itt_rsp_valid,
+    input  isz_pkg::itt_t                                    itt_rsp_rdata,
     // TTT access
-    output logic                                           ttt_valid,
-    input  logic                                           ttt_ready,
-    output logic                                           ttt_write,
-    output isz_pkg::pidx_t                                 ttt_idx,
-    output logic                 [isz_pkg::TTT_GROUPS-1:0] ttt_mask,
-    output isz_pkg::ttt_t                                  ttt_wdata,
-    input  logic                                           ttt_rsp_valid,
-    input  isz_pkg::ttt_t                                  ttt_rsp_rdata,
+    output logic                                             ttt_valid,
+    input  logic                                             ttt_ready,
+    output logic                                             ttt_write,
+    output isz_pkg::pidx_t                                   ttt_idx,
+    output logic                   [isz_pkg::TTT_GROUPS-1:0] ttt_mask,
+    output isz_pkg::ttt_t                                    ttt_wdata,
+    input  logic                                             ttt_rsp_valid,
+    input  isz_pkg::ttt_t                                    ttt_rsp_rdata,
     // Descriptor reads
-    output logic                                           desc_valid,
-    input  logic                                           desc_ready,
-    output isz_pkg::pidx_t                                 desc_idx,
-    input  logic                                           desc_rsp_valid,
-    input  isz_pkg::desc_t                                 desc_rsp_rdata,
+    output logic                                             desc_valid,
+    input  logic                                             desc_ready,
+    output isz_pkg::pidx_t                                   desc_idx,
+    input  logic                                             desc_rsp_valid,
+    input  isz_pkg::desc_t                                   desc_rsp_rdata,
     // Output queues
-    output logic                                           cpl_valid,
-    output cpl_t                                           cpl_data,
-    input  logic                                           cpl_popped,
-    output logic                                           itt_free_valid,
-    output logic                 [      isz_pkg::POOL_W:0] itt_free_data,
-    input  logic                                           itt_free_popped,
-    output logic                                           ttt_free_valid,
-    output isz_pkg::pidx_t                                 ttt_free_data,
-    input  logic                                           ttt_free_popped,
-    output logic                                           desc_free_valid,
-    output isz_pkg::pidx_t                                 desc_free_data,
-    input  logic                                           desc_free_popped,
-    output logic                                           arm_valid,
-    output isz_pkg::arm_t                                  arm_data,
-    input  logic                                           arm_popped,
+    output logic                                             cpl_valid,
+    output cpl_t                                             cpl_data,
+    input  logic                                             cpl_popped,
+    output logic                                             itt_free_valid,
+    output logic                   [      isz_pkg::POOL_W:0] itt_free_data,
+    input  logic                                             itt_free_popped,
+    output logic                                             ttt_free_valid,
+    output isz_pkg::pidx_t                                   ttt_free_data,
+    input  logic                                             ttt_free_popped,
+    output logic                                             desc_free_valid,
+    output isz_pkg::pidx_t                                   desc_free_data,
+    input  logic                                             desc_free_popped,
+    output logic                                             arm_valid,
+    output isz_pkg::arm_t                                    arm_data,
+    input  logic                                             arm_popped,
     // Error queue and stale fires
-    output logic                                           errq_valid,
-    output isz_pkg::errq_entry_t                           errq,
-    output logic                                           stale
+    output logic                                             errq_valid,
+    output isz_pkg::errq_entry_t                             errq,
+    output logic                                             stale
 );
 
   import isz_pkg::*;
@@ -368,9 +368,9 @@ module isz_txn_reclaim #(
   assign last_cancel = state == W_CANCEL && cancel_kind == 2'(TIMERS - 1);
 
   // Bump the generation seen at the grant
-  ctx_ctl_t ctl_now;
+  gen_t gen_now;
 
-  assign ctl_now = state == W_GRANT ? gnt_ctx.ctl : ctl;
+  assign gen_now = state == W_GRANT ? gnt_ctx.ctl.gen : ctl.gen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,7 +457,7 @@ module isz_txn_reclaim #(
       changed   <= 1'b1;
       checking  <= 1'b0;
       ctl.state <= CONN_RECLAIMING;
-      ctl.gen   <= ctl_now.gen + 1'b1;
+      ctl.gen   <= gen_now + 1'b1;
     end
 
     // Keep the head entry
@@ -653,11 +653,26 @@ module isz_txn_reclaim #(
     end
   end
 
-  // Fields this engine leaves alone
+  // Parameters of other units
+  logic unused_params;
+
+  assign unused_params = ^{params.ack_count, params.ack_timeout_ns, params.reorder_window_ns, params.rto_min_ns,
+                           params.probe_min_ns, params.retx_limit, params.lost_nack_timeout_ns,
+                           params.desc_req_reserve, params.ttt_order_reserve,
+                           params.itt_push_reserve};
+
+  // Segment that only the answer engine changes
+  logic unused_segment;
+
+  assign unused_segment = ^gnt_ctx.rwin;
+
+  // A walk follows one link of each entry, and its reads return at a fixed latency
   logic unused_fields;
 
-  assign unused_fields = ^{gnt_conn, gnt_ctx, params, ctl_now, itt_rsp_valid, ttt_rsp_valid,
-                           desc_rsp_valid, itt_entry, ttt_entry, desc_entry};
+  assign unused_fields = ^{gnt_conn, itt_rsp_valid, ttt_rsp_valid, desc_rsp_valid, itt_entry.q_next,
+                           ttt_entry.st, ttt_entry.dyn, ttt_entry.nack_next, ttt_entry.nack_prev,
+                           ttt_entry.work_next, ttt_entry.list_prev, desc_entry.st,
+                           desc_entry.dyn};
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random

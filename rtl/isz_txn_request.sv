@@ -7,56 +7,56 @@ module isz_txn_request #(
     parameter int OUTPUT_CREDITS = 4,
     localparam int CREDIT_W = $clog2(OUTPUT_CREDITS + 1)
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         init_done,
-    input  isz_pkg::time_t                               now,
-    input  isz_pkg::params_t                             params,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             init_done,
+    input  isz_pkg::time_t                                   now,
+    input  isz_pkg::params_t                                 params,
     // ULP requests
-    input  logic                                         req_valid,
-    output logic                                         req_ready,
-    input  req_t                                         req,
+    input  logic                                             req_valid,
+    output logic                                             req_ready,
+    input  req_t                                             req,
     // ITT allocation
-    input  logic                                         itt_alloc_valid,
-    output logic                                         itt_alloc_ready,
-    input  isz_pkg::pidx_t                               itt_alloc_idx,
-    input  logic               [      isz_pkg::POOL_W:0] itt_level,
+    input  logic                                             itt_alloc_valid,
+    output logic                                             itt_alloc_ready,
+    input  isz_pkg::pidx_t                                   itt_alloc_idx,
+    input  logic                   [      isz_pkg::POOL_W:0] itt_level,
     // Context lock
-    output logic                                         acq_valid,
-    input  logic                                         acq_ready,
-    output isz_pkg::conn_t                               acq_conn,
-    input  logic                                         gnt_valid,
-    input  isz_pkg::conn_t                               gnt_conn,
-    input  isz_pkg::ctx_t                                gnt_ctx,
-    output logic                                         rel_valid,
-    input  logic                                         rel_ready,
-    output isz_pkg::conn_t                               rel_conn,
-    output isz_pkg::seg_mask_t                           rel_mask,
-    output isz_pkg::ctx_txn_t                            rel_txn,
+    output logic                                             acq_valid,
+    input  logic                                             acq_ready,
+    output isz_pkg::conn_t                                   acq_conn,
+    input  logic                                             gnt_valid,
+    input  isz_pkg::conn_t                                   gnt_conn,
+    input  isz_txn_pkg::ulp_view_t                           gnt_ctx,
+    output logic                                             rel_valid,
+    input  logic                                             rel_ready,
+    output isz_pkg::conn_t                                   rel_conn,
+    output isz_pkg::seg_mask_t                               rel_mask,
+    output isz_pkg::ctx_txn_t                                rel_txn,
     // ITT writes
-    output logic                                         itt_valid,
-    input  logic                                         itt_ready,
-    output isz_pkg::pidx_t                               itt_idx,
-    output logic               [isz_pkg::ITT_GROUPS-1:0] itt_mask,
-    output isz_pkg::itt_t                                itt_wdata,
+    output logic                                             itt_valid,
+    input  logic                                             itt_ready,
+    output isz_pkg::pidx_t                                   itt_idx,
+    output logic                   [isz_pkg::ITT_GROUPS-1:0] itt_mask,
+    output isz_pkg::itt_t                                    itt_wdata,
     // Output queues
-    output logic                                         cpl_valid,
-    output cpl_t                                         cpl_data,
-    input  logic                                         cpl_popped,
-    output logic                                         wake_valid,
-    output isz_pkg::wake_t                               wake_data,
-    input  logic                                         wake_popped,
-    output logic                                         arm_valid,
-    output isz_pkg::arm_t                                arm_data,
-    input  logic                                         arm_popped,
-    output logic                                         free_valid,
-    output logic               [      isz_pkg::POOL_W:0] free_data,
-    input  logic                                         free_popped
+    output logic                                             cpl_valid,
+    output cpl_t                                             cpl_data,
+    input  logic                                             cpl_popped,
+    output logic                                             wake_valid,
+    output isz_pkg::wake_t                                   wake_data,
+    input  logic                                             wake_popped,
+    output logic                                             arm_valid,
+    output isz_pkg::arm_t                                    arm_data,
+    input  logic                                             arm_popped,
+    output logic                                             free_valid,
+    output logic                   [      isz_pkg::POOL_W:0] free_data,
+    input  logic                                             free_popped
 );
 
   import isz_pkg::*;
 
-  localparam int LEVEL_W = $clog2(SLOTS + 1);
+  localparam int LEVEL_W = $clog2(SLOTS + 2);
   localparam int WRITES = 3;
   localparam logic [CREDIT_W-1:0] FULL_CREDITS = CREDIT_W'(OUTPUT_CREDITS);
 
@@ -120,10 +120,6 @@ module isz_txn_request #(
   logic                    pending_valid;
   job_t                    pending_job;
   logic      [LEVEL_W-1:0] pending_level;
-  logic                    granted_ready;
-  logic                    granted_valid;
-  lock_ctx_t               granted_ctx;
-  logic      [LEVEL_W-1:0] granted_level;
   logic                    acquire;
   logic                    load;
   job_t                    accepted_job;
@@ -155,9 +151,10 @@ module isz_txn_request #(
   assign acq_conn  = waiting_job.req.conn;
   assign acquire   = acq_valid && acq_ready;
 
-  isz_fifo #(
-      .T    (job_t),
-      .DEPTH(SLOTS)
+  isz_fifo_ram #(
+      .T             (job_t),
+      .DEPTH         (SLOTS),
+      .MACRO_MIN_BITS(256)
   ) u_pending (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -170,42 +167,66 @@ module isz_txn_request #(
       .level  (pending_level)
   );
 
-  isz_fifo #(
-      .T    (lock_ctx_t),
-      .DEPTH(SLOTS)
-  ) u_granted (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(gnt_valid),
-      .s_ready(granted_ready),
-      .s_data (granted_in),
-      .m_valid(granted_valid),
-      .m_ready(load),
-      .m_data (granted_ctx),
-      .level  (granted_level)
-  );
-
   // Write stage, then release stage, so the next request writes while this one releases
-  logic                   busy;
-  job_t                   job;
-  lock_ctx_t              lock;
-  t1_t                    start_time;
-  logic      [    T1_W:0] reclaim_sum;
-  logic      [  T1_W-1:0] reclaim_high;
-  logic      [WRITES-1:0] written;
-  logic      [WRITES-1:0] write_pick;
-  logic      [WRITES-1:0] write_left;
-  logic                   handoff;
-  logic                   releasing;
-  job_t                   release_job;
-  logic                   release_active;
-  logic                   release_arm;
-  time_t                  release_deadline;
-  ctx_txn_t               release_txn;
-  logic                   finish;
+  logic                  busy;
+  job_t                  job;
+  t1_t                   start_time;
+  logic     [    T1_W:0] reclaim_sum;
+  logic     [  T1_W-1:0] reclaim_high;
+  logic     [WRITES-1:0] written;
+  logic     [WRITES-1:0] write_pick;
+  logic     [WRITES-1:0] write_left;
+  logic                  handoff;
+  logic                  releasing;
+  job_t                  release_job;
+  logic                  release_active;
+  logic                  release_arm;
+  time_t                 release_deadline;
+  ctx_txn_t              release_txn;
+  logic                  finish;
+
+  // Keep each granted view in a RAM until its request leaves the write stage, and read the
+  // oldest one there. Every pending request and the one in the write stage can hold a grant.
+  // The write stage starts no earlier than the second cycle after the grant's write, when the
+  // RAM returns the new word.
+  localparam int GRANTS = 2 * SLOTS;
+  localparam int GRANT_PTR_W = $clog2(GRANTS);
+
+  logic      [GRANT_PTR_W-1:0] grant_write_ptr;
+  logic      [GRANT_PTR_W-1:0] grant_read_ptr;
+  logic      [GRANT_PTR_W-1:0] grant_read_next;
+  logic      [    LEVEL_W-1:0] granted;
+  lock_ctx_t                   lock;
 
   assign handoff = busy && write_left == '0 && (!releasing || finish);
-  assign load    = pending_valid && granted_valid && (!busy || handoff);
+  assign load = pending_valid && (!busy || handoff) && granted > LEVEL_W'(busy);
+  assign grant_read_next = grant_read_ptr + GRANT_PTR_W'(handoff);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_write_ptr <= '0;
+      grant_read_ptr  <= '0;
+      granted         <= '0;
+    end else begin
+      if (gnt_valid) grant_write_ptr <= grant_write_ptr + 1'b1;
+      grant_read_ptr <= grant_read_next;
+      granted        <= granted + LEVEL_W'(gnt_valid) - LEVEL_W'(handoff);
+    end
+  end
+
+  isz_ram_1r1w #(
+      .DEPTH         (GRANTS),
+      .WIDTH         ($bits(lock_ctx_t)),
+      .MACRO_MIN_BITS(256)
+  ) u_granted (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(grant_read_next),
+      .rdata(lock),
+      .we   (gnt_valid),
+      .waddr(grant_write_ptr),
+      .wdata(granted_in)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,7 +250,6 @@ module isz_txn_request #(
   always_ff @(posedge clk) begin
     if (load) begin
       job          <= pending_job;
-      lock         <= granted_ctx;
       start_time   <= now[T1_W-1:0];
       reclaim_sum  <= {1'b0, now[T1_W-1:0]} + {1'b0, params.reclaim_timeout_ns};
       reclaim_high <= now[TIME_W-1:T1_W];
@@ -379,10 +399,22 @@ module isz_txn_request #(
     end
   end
 
-  // Fields this engine leaves alone
+  // Parameters of other units
+  logic unused_params;
+
+  assign unused_params = ^{params.ack_count, params.ack_timeout_ns, params.reorder_window_ns, params.rto_min_ns,
+                           params.probe_min_ns, params.retx_limit, params.lost_nack_timeout_ns,
+                           params.desc_req_reserve, params.ttt_order_reserve};
+
+  // Segments that only other engines change
+  logic unused_segments;
+
+  assign unused_segments = ^{gnt_ctx.rcv, gnt_ctx.rwin, gnt_ctx.snd};
+
+  // The connection is checked by an assertion, the queue head is not moved by an append
   logic unused_fields;
 
-  assign unused_fields = ^{params, gnt_ctx, lock.conn, queue.head};
+  assign unused_fields = ^{lock.conn, queue.head};
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random
@@ -410,15 +442,19 @@ module isz_txn_request #(
 
   a_grant_expected :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      gnt_valid |-> granted_ready && pending_level > granted_level);
+      gnt_valid |-> 32'(pending_level) + 32'(busy) > 32'(granted));
 
-  a_one_lock_per_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      load |-> pending_valid && granted_valid);
+  a_slots_power_of_two :
+  assert property (@(posedge clk) SLOTS == (1 << $clog2(SLOTS)));
+
+  a_grant_written :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) busy |-> !$past(
+      gnt_valid && grant_write_ptr == grant_read_next
+  ));
 
   a_grant_matches_job :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      load |-> granted_ctx.conn == pending_job.req.conn);
+      busy |-> lock.conn == job.req.conn);
 
   a_credits_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -5,53 +5,53 @@ module isz_txn_rnr #(
     parameter int OUTPUT_CREDITS = 2,
     localparam int CREDIT_W = $clog2(OUTPUT_CREDITS + 1)
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         init_done,
-    input  isz_pkg::time_t                               now,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             init_done,
+    input  isz_pkg::time_t                                   now,
     // Timer fires
-    input  logic                                         fire_valid,
-    output logic                                         fire_ready,
-    input  isz_pkg::conn_t                               fire_conn,
+    input  logic                                             fire_valid,
+    output logic                                             fire_ready,
+    input  isz_pkg::conn_t                                   fire_conn,
     // Context lock
-    output logic                                         acq_valid,
-    input  logic                                         acq_ready,
-    output isz_pkg::conn_t                               acq_conn,
-    input  logic                                         gnt_valid,
-    input  isz_pkg::conn_t                               gnt_conn,
-    input  isz_pkg::ctx_t                                gnt_ctx,
-    output logic                                         rel_valid,
-    input  logic                                         rel_ready,
-    output isz_pkg::conn_t                               rel_conn,
-    output isz_pkg::seg_mask_t                           rel_mask,
-    output isz_pkg::ctx_txn_t                            rel_txn,
+    output logic                                             acq_valid,
+    input  logic                                             acq_ready,
+    output isz_pkg::conn_t                                   acq_conn,
+    input  logic                                             gnt_valid,
+    input  isz_pkg::conn_t                                   gnt_conn,
+    input  isz_txn_pkg::ulp_view_t                           gnt_ctx,
+    output logic                                             rel_valid,
+    input  logic                                             rel_ready,
+    output isz_pkg::conn_t                                   rel_conn,
+    output isz_pkg::seg_mask_t                               rel_mask,
+    output isz_pkg::ctx_txn_t                                rel_txn,
     // ITT reads
-    output logic                                         itt_valid,
-    input  logic                                         itt_ready,
-    output isz_pkg::pidx_t                               itt_idx,
-    input  logic                                         itt_rsp_valid,
-    input  isz_pkg::itt_t                                itt_rsp_rdata,
+    output logic                                             itt_valid,
+    input  logic                                             itt_ready,
+    output isz_pkg::pidx_t                                   itt_idx,
+    input  logic                                             itt_rsp_valid,
+    input  isz_pkg::itt_t                                    itt_rsp_rdata,
     // TTT access
-    output logic                                         ttt_valid,
-    input  logic                                         ttt_ready,
-    output logic                                         ttt_write,
-    output isz_pkg::pidx_t                               ttt_idx,
-    output logic               [isz_pkg::TTT_GROUPS-1:0] ttt_mask,
-    output isz_pkg::ttt_t                                ttt_wdata,
-    input  logic                                         ttt_rsp_valid,
-    input  isz_pkg::ttt_t                                ttt_rsp_rdata,
+    output logic                                             ttt_valid,
+    input  logic                                             ttt_ready,
+    output logic                                             ttt_write,
+    output isz_pkg::pidx_t                                   ttt_idx,
+    output logic                   [isz_pkg::TTT_GROUPS-1:0] ttt_mask,
+    output isz_pkg::ttt_t                                    ttt_wdata,
+    input  logic                                             ttt_rsp_valid,
+    input  isz_pkg::ttt_t                                    ttt_rsp_rdata,
     // Output queues
-    output logic                                         dlv_valid,
-    output dlv_t                                         dlv_data,
-    input  logic                                         dlv_popped,
-    output logic                                         wake_valid,
-    output isz_pkg::wake_t                               wake_data,
-    input  logic                                         wake_popped,
-    output logic                                         arm_valid,
-    output isz_pkg::arm_t                                arm_data,
-    input  logic                                         arm_popped,
+    output logic                                             dlv_valid,
+    output dlv_t                                             dlv_data,
+    input  logic                                             dlv_popped,
+    output logic                                             wake_valid,
+    output isz_pkg::wake_t                                   wake_data,
+    input  logic                                             wake_popped,
+    output logic                                             arm_valid,
+    output isz_pkg::arm_t                                    arm_data,
+    input  logic                                             arm_popped,
     // Stale fires
-    output logic                                         stale
+    output logic                                             stale
 );
 
   import isz_pkg::*;
@@ -374,10 +374,16 @@ module isz_txn_rnr #(
     end
   end
 
-  // Fields this engine leaves alone
+  // Segments that only other engines change
+  logic unused_segments;
+
+  assign unused_segments = ^{gnt_ctx.rwin, gnt_ctx.snd};
+
+  // The engine reads only the due time of an ITT entry and the work link of a TTT entry
   logic unused_fields;
 
-  assign unused_fields = ^{gnt_ctx, itt_rsp_rdata, entry};
+  assign unused_fields = ^{itt_rsp_rdata.st, itt_rsp_rdata.q_next, itt_rsp_rdata.rsn_next,
+                           entry.nack_next, entry.nack_prev, entry.list_next, entry.list_prev};
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random

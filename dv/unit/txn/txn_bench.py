@@ -8,7 +8,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from txn_types import (ARM, CPL, CTX, DESC, DESC_GROUPS, DLV, ERRQ, ITT, ITT_GROUPS, PARAMS, REQ,
-                       RSP, SEG_NAMES, TTT, TTT_GROUPS, WAKE, group_masks)
+                       RSP, SEG_NAMES, TTT, TTT_GROUPS, ULP_VIEW, WAKE, WALK_VIEW, group_masks,
+                       view_of)
 
 CREDITS = 16
 MAX_HELD = 4
@@ -127,8 +128,8 @@ class Bench:
 
     async def start(self, clock=True):
         dut = self.dut
-        for name, kind in [("gnt_ctx", CTX), ("itt_rsp_rdata", ITT), ("ttt_rsp_rdata", TTT),
-                           ("req", REQ), ("rsp", RSP), ("dlv", DLV), ("cpl", CPL),
+        for name, kind in [("gnt_ctx", ULP_VIEW), ("rel_ctx", ULP_VIEW), ("cw_req_ctx", WALK_VIEW),
+                           ("itt_rsp_rdata", ITT), ("ttt_rsp_rdata", TTT), ("req", REQ), ("rsp", RSP), ("dlv", DLV), ("cpl", CPL),
                            ("wake", WAKE), ("arm", ARM), ("params", PARAMS),
                            ("desc_rsp_rdata", DESC), ("errq", ERRQ)]:
             assert len(getattr(dut, name)) == kind.width, f"{name}: width {kind.width}"
@@ -200,7 +201,7 @@ class Bench:
             conn = self.cw_q[0]
             dut.cw_req_valid.value = 1
             dut.cw_req_conn.value = conn
-            dut.cw_req_ctx.value = CTX.pack(self.context(conn))
+            dut.cw_req_ctx.value = WALK_VIEW.pack(view_of(WALK_VIEW, self.context(conn)))
         else:
             dut.cw_req_valid.value = 0
 
@@ -252,7 +253,8 @@ class Bench:
                 self.lock_log.append((self.cycle, conn, "grant"))
         dut.gnt_valid.value = int(self.grant is not None)
         dut.gnt_conn.value = self.grant or 0
-        dut.gnt_ctx.value = CTX.pack(self.context(self.grant)) if self.grant is not None else 0
+        dut.gnt_ctx.value = (ULP_VIEW.pack(view_of(ULP_VIEW, self.context(self.grant)))
+                             if self.grant is not None else 0)
 
     def fired(self, valid, ready):
         return int(getattr(self.dut, valid).value) and int(getattr(self.dut, ready).value)
@@ -293,7 +295,7 @@ class Bench:
         if self.value("rel_valid"):
             conn = self.value("rel_conn")
             mask = self.value("rel_mask")
-            released = CTX.unpack(self.value("rel_ctx"))
+            released = ULP_VIEW.unpack(self.value("rel_ctx"))
             self.unlock(conn, "dut")
             self.lock_log.append((self.cycle, conn, "release"))
             self.outstanding -= 1

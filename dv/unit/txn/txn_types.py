@@ -101,6 +101,15 @@ CC = Struct([
 CTX = Struct([("cc", CC), ("txn", TXN), ("rcv", RCV), ("rwin", RWIN), ("peer", PEER),
               ("snd", SND), ("ctl", CTL)])
 
+# Context views of the ULP port and the completion walk
+ULP_VIEW = Struct([("txn", TXN), ("rcv", RCV), ("rwin", RWIN), ("snd", SND), ("ctl", CTL)])
+WALK_VIEW = Struct([("txn", TXN), ("peer", PEER), ("ctl", CTL)])
+
+
+def view_of(view, ctx):
+    return {name: ctx[name] for name in view.layout}
+
+
 ITT_STATIC = Struct([("conn", CONN_W), ("rsn", 24), ("tag", 16), ("op", 1), ("length", 13),
                      ("handle", 48), ("start_time", 32)])
 ITT_DYN = Struct([("state", 3), ("status", 3), ("code", 8), ("psn", 24), ("attempt", 3),
