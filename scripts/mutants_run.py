@@ -110,8 +110,9 @@ def run_row(row, timeout, keep):
     if shutil.which("ccache"):
         env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
         env.update(OBJCACHE="ccache", CCACHE_NOHASHDIR="1")
+    # Leave out the tests marked as known issues, which fail on rtl/ as well
     command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-q", "-s",
-               "--tb=short", *shlex.split(row["test"])]
+               "--tb=short", "-m", "not xfail", *shlex.split(row["test"])]
     start = time.monotonic()
     status = run_test(command, env, work / "test.log", timeout)
     outcome["seconds"] = round(time.monotonic() - start)
