@@ -175,6 +175,8 @@ def main():
                   f" {branches_hit:>6}/{branches_all:<6} {percent(branches_hit, branches_all):5.1f}%")
     covered = sum(count > 0 for count in covers.values())
     report.append(f"{'cover':<12} {covered:>6}/{len(covers):<6} cover properties hit")
+    for (path, line, name), count in sorted(covers.items()):
+        report.append(f"  {path}:{line} {name}: {count} hits")
     report.append("")
     report.append("Not counted:")
     for prefix, reason in EXCLUDED.items():
@@ -200,9 +202,14 @@ def main():
     # Decide
     line_percent = percent(lines_hit, lines_all)
     branch_percent = percent(branches_hit, branches_all)
-    met = line_percent >= TARGET and branch_percent >= TARGET and not unseen
+    missed = [name for (_, _, name), count in covers.items() if count == 0]
+    met = line_percent >= TARGET and branch_percent >= TARGET and not unseen and not missed
     if unseen:
         print(f"coverage: {len(unseen)} RTL files were not measured")
+    if missed:
+        print(f"coverage: cover properties never hit: {', '.join(missed)}")
+    print("coverage: no test plan lists cover points yet, so only the cover properties in rtl/"
+          " are checked")
     print(f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, target {TARGET:.0f}%,"
           f" {'met' if met else 'not met'}")
     if args.tests_status != 0:
