@@ -25,6 +25,8 @@ EXCLUDED = {
 EXCLUDED_FILES = {
     "rtl/isz_rue_recip_rom.sv": "generated reciprocal table with one case line per entry, so its "
                                 "lines count table entries read, not logic run",
+    "rtl/isz_timer_wheel_store.sv": "six RAM wrapper instances and no statement, so it has no line "
+                                    "or branch to count",
 }
 
 # Lists whose files a unit owns, first match wins, the rest are top-level glue
@@ -139,7 +141,7 @@ def main():
             continue
         if kind not in ("line", "branch"):
             if kind == "user" or fields.get("page", "").startswith("v_user"):
-                covers[(path, fields.get("l"), fields.get("n"))] += count
+                covers[(path, fields.get("l"), fields.get("o", fields.get("n")))] += count
             continue
         for number in source_lines(fields):
             line_hits[(path, number)] += count
@@ -183,13 +185,15 @@ def main():
         report.append(f"  {prefix:<14} {reason} ({excluded.get(prefix, 0)} points)")
     for path, reason in EXCLUDED_FILES.items():
         counts = [count for (file, _), count in excluded_lines.items() if file == path]
-        report.append(f"  {path}: {reason} ({sum(c > 0 for c in counts)} of {len(counts)} lines run)")
+        run = f"{sum(c > 0 for c in counts)} of {len(counts)} lines run" if counts else "no points"
+        report.append(f"  {path}: {reason} ({run})")
     others = {p: n for p, n in excluded.items() if p not in EXCLUDED}
     for path, count in sorted(others.items()):
         report.append(f"  {path:<14} outside rtl/ ({count} points)")
     seen = {path for path, _ in line_hits} | {path for path, _ in excluded_lines}
     unseen = [str(path.relative_to(ROOT)) for path in sorted((ROOT / "rtl").glob("**/*.sv"))
-              if str(path.relative_to(ROOT)) not in seen and not path.name.endswith("_pkg.sv")]
+              if str(path.relative_to(ROOT)) not in seen | set(EXCLUDED_FILES)
+              and not path.name.endswith("_pkg.sv")]
     if unseen:
         report.append("RTL files with no statement run in any test build (not in the figures):")
         report += [f"  {path}" for path in unseen]
