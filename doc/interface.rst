@@ -43,7 +43,8 @@ interval you program must be below 2\ :sup:`31` ns. ``now_ns`` must never go
 backwards. It advances with real time, and the times in this document are
 measured on it.
 
-At set-up the PSNs, bases and RSNs of the connection start at zero.
+At set-up the RSNs of the connection start at zero, and its PSNs and window
+bases start at the values you stage (see `Initial PSNs`_).
 
 Parameters and configuration
 ----------------------------
@@ -1125,8 +1126,9 @@ answers a query with the NACK of the head of its NACK list, or with
 target also owes an ACK, so a lost final ACK of a burst is replaced and the
 pushes it acknowledged complete. The initiator takes no other action on
 ``NK_NONE_PENDING``. A target ULP that is slow to answer therefore causes
-queries and ``NK_NONE_PENDING`` answers but never a retry-exhausted
-completion. An RNR NACK lost twice is recovered by the third query.
+queries, answered with ``NK_NONE_PENDING`` or with the NACK of an entry still
+on the list (on an ordered connection, a later request that the ULP answered
+with RNR), but never a retry-exhausted completion. An RNR NACK lost twice is recovered by the third query.
 
 Resync
 ~~~~~~
@@ -1587,6 +1589,13 @@ The block takes one write and one read at a time. The write response of a
 COMMAND write is returned once the command has been checked against the
 connection's state.
 
+For C software, ``include/isz_regs.h`` gives the offset of every register,
+the shift and mask of every field (``ISZ_<register>_<field>_SHIFT`` and
+``_MASK``, without the field name for a register of one field), the reset
+values of the parameters and the codes of the tables below. The result PSNs,
+the three reserves and the three pool levels share one field each
+(``ISZ_PSN``, ``ISZ_RESERVE`` and ``ISZ_LEVEL``).
+
 .. list-table:: Register map
    :header-rows: 1
    :widths: 10 24 8 58
@@ -1678,15 +1687,51 @@ connection's state.
      - ``RES_REQ_BASE``
      - RO
      - [23:0] own received base, request window
+   * - 0x0150
+     - ``CMD_SEND_PSN``
+     - RW
+     - [23:0] initial send PSN, data window
+   * - 0x0154
+     - ``CMD_SEND_REQ_PSN``
+     - RW
+     - [23:0] initial send PSN, request window
+   * - 0x0158
+     - ``CMD_RECV_PSN``
+     - RW
+     - [23:0] initial receive PSN, data window (the peer's initial send PSN)
+   * - 0x015C
+     - ``CMD_RECV_REQ_PSN``
+     - RW
+     - [23:0] initial receive PSN, request window (the peer's initial send
+       PSN of its request window)
    * - 0x0200 to 0x0228
      - Global parameters
      - RW
      - See the table below
-   * - 0x0300 to 0x03FC
-     - Rate-update parameters
+   * - 0x0300
+     - ``RUE_CWND_MIN``
      - RW
-     - See `Rate-update engine`_. Words past the last defined one read as
-       zero and ignore writes
+     - [23:0] ``cwnd_min``
+   * - 0x0304
+     - ``RUE_CWND_MAX``
+     - RW
+     - [23:0] ``cwnd_max``
+   * - 0x0308
+     - ``RUE_INCREASE``
+     - RW
+     - [15:0] ``additive_increase``, [31:16] ``max_decrease``
+   * - 0x030C
+     - ``RUE_GAIN``
+     - RW
+     - [15:0] ``fabric_gain``, [31:16] ``endpoint_gain``
+   * - 0x0310
+     - ``RUE_FLAGS``
+     - RW
+     - [0] ``once_per_rtt``
+   * - 0x0314 to 0x03FC
+     - Reserved
+     - RW
+     - Read as zero and ignore writes
    * - 0x0400
      - ``DESC_LEVEL``
      - RO
@@ -1720,6 +1765,9 @@ connection's state.
      - ``CNT0`` to ``CNT15``
      - RO
      - Counter *n* at 0x0600 + 4 × *n*
+
+The formats and reset values of the rate-update parameters are given in
+`Rate-update engine`_.
 
 .. list-table:: Global parameters (``params_t``)
    :header-rows: 1
@@ -1806,7 +1854,8 @@ registers then hold the connection's state after the command.
    * - Set-up
      - 1
      - ``CMD_PEER``, ``CMD_FLAGS``, ``CMD_CWND``, ``CMD_FABRIC_TARGET``,
-       ``CMD_ENDPOINT_TARGET``
+       ``CMD_ENDPOINT_TARGET``, ``CMD_SEND_PSN``, ``CMD_SEND_REQ_PSN``,
+       ``CMD_RECV_PSN``, ``CMD_RECV_REQ_PSN``
      - The connection is not IDLE
    * - Modify
      - 2
@@ -1827,6 +1876,41 @@ SLVERR. It sets ``COMMAND.ERROR`` unless it was refused for BUSY. An accepted
 command clears ``COMMAND.ERROR``. A teardown command finishes when the
 connection has entered RECLAIMING, and the walk then continues on its own.
 Read the connection until it shows IDLE before you set it up again.
+
+Initial PSNs
+~~~~~~~~~~~~
+
+A set-up starts each of the connection's four windows at a staged PSN and
+clears the rest of the context. The result registers then show the values
+below, and every bitmap is zero.
+
+.. list-table:: Context fields set from the staging registers
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Staging register
+     - Fields set at set-up
+   * - ``CMD_SEND_PSN``
+     - Next data PSN, peer received base and peer acknowledged base of the
+       data window (``RES_NEXT_PSN``, ``RES_PEER_RCV_BASE``,
+       ``RES_PEER_ACK_BASE``)
+   * - ``CMD_SEND_REQ_PSN``
+     - Next request PSN and peer received base of the request window
+       (``RES_NEXT_REQ_PSN``, ``RES_PEER_REQ_BASE``)
+   * - ``CMD_RECV_PSN``
+     - Own received base and own acknowledged base of the data window
+       (``RES_RCV_BASE``, ``RES_ACK_BASE``)
+   * - ``CMD_RECV_REQ_PSN``
+     - Own received base of the request window (``RES_REQ_BASE``)
+
+Both ends must agree. The value you give one end's ``CMD_SEND_PSN`` must be
+given to the other end's ``CMD_RECV_PSN``, and likewise for
+``CMD_SEND_REQ_PSN`` and ``CMD_RECV_REQ_PSN``. Otherwise the receiver places
+the first arrivals below or above its window and drops them, and the
+connection makes no progress. Any 24-bit value is
+allowed, and PSNs wrap from 2\ :sup:`24` − 1 to 0. The registers reset to
+zero and keep their values between commands, so a connection set up without
+writing them starts at PSN 0 on both windows.
 
 Error-queue access
 ~~~~~~~~~~~~~~~~~~
