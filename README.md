@@ -138,4 +138,4 @@ module and do not fail `make test`.
 | waivers | Most RTL files switch off `UNUSEDSIGNAL` for whole ports, because whole contexts pass where a few fields are used. They go with the port views. |
 | formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (see `doc/formal.rst`). The context store's lock ownership is not proved. |
 | coverage | `make coverage` runs outside CI (39 minutes with 2 workers) and was measured before this round of RTL changes. Coverage builds ran the unit tests and `dv/top/test_top.py` 3 % slower than plain builds, with the same results, but no whole CI run with them has been timed, so coverage is not yet in CI. Its line figure leaves out continuous assignments, and the generated reciprocal table is excluded. No test plan with cover points is written, so only the one cover property in `rtl/` is checked. |
-| mutants | `make mutants` runs the 13 rows of common, rue, loss, tx_sched and timer_wheel, and M31 is waived. The 15 rows of ctx_store, rx_proc and txn are not in CI while their RTL is restructured. Their last run, before the restructure, killed every row except M25, whose line had changed. The register rows M02 and M11 are killed by the top-level tests but are not in CI, because M02 takes 837 s. |
+| mutants | `make mutants` runs the 13 rows of common, rue, loss, tx_sched and timer_wheel, and M31 is waived. The 15 rows of ctx_store, rx_proc and txn are not in CI while their RTL is restructured. Their last run, before the restructure, killed every row except M25, whose line had changed. The register rows M02 and M11 are killed by the top-level tests but are not in CI, because M02 takes 1,343 s, past the 900 s limit of a row. |
