@@ -25,6 +25,8 @@ EXCLUDED = {
 EXCLUDED_FILES = {
     "rtl/isz_rue_recip_rom.sv": "generated reciprocal table with one case line per entry, so its "
                                 "lines count table entries read, not logic run",
+    "rtl/isz_timer_wheel_store.sv": "six RAM wrapper instances and no statement, so it has no line "
+                                    "or branch to count",
 }
 
 # Lists whose files a unit owns, first match wins, the rest are top-level glue
@@ -139,7 +141,7 @@ def main():
             continue
         if kind not in ("line", "branch"):
             if kind == "user" or fields.get("page", "").startswith("v_user"):
-                covers[(path, fields.get("l"), fields.get("n"))] += count
+                covers[(path, fields.get("l"), fields.get("o", fields.get("n")))] += count
             continue
         for number in source_lines(fields):
             line_hits[(path, number)] += count
@@ -175,19 +177,23 @@ def main():
                   f" {branches_hit:>6}/{branches_all:<6} {percent(branches_hit, branches_all):5.1f}%")
     covered = sum(count > 0 for count in covers.values())
     report.append(f"{'cover':<12} {covered:>6}/{len(covers):<6} cover properties hit")
+    for (path, line, name), count in sorted(covers.items()):
+        report.append(f"  {path}:{line} {name}: {count} hits")
     report.append("")
     report.append("Not counted:")
     for prefix, reason in EXCLUDED.items():
         report.append(f"  {prefix:<14} {reason} ({excluded.get(prefix, 0)} points)")
     for path, reason in EXCLUDED_FILES.items():
         counts = [count for (file, _), count in excluded_lines.items() if file == path]
-        report.append(f"  {path}: {reason} ({sum(c > 0 for c in counts)} of {len(counts)} lines run)")
+        run = f"{sum(c > 0 for c in counts)} of {len(counts)} lines run" if counts else "no points"
+        report.append(f"  {path}: {reason} ({run})")
     others = {p: n for p, n in excluded.items() if p not in EXCLUDED}
     for path, count in sorted(others.items()):
         report.append(f"  {path:<14} outside rtl/ ({count} points)")
     seen = {path for path, _ in line_hits} | {path for path, _ in excluded_lines}
     unseen = [str(path.relative_to(ROOT)) for path in sorted((ROOT / "rtl").glob("**/*.sv"))
-              if str(path.relative_to(ROOT)) not in seen and not path.name.endswith("_pkg.sv")]
+              if str(path.relative_to(ROOT)) not in seen | set(EXCLUDED_FILES)
+              and not path.name.endswith("_pkg.sv")]
     if unseen:
         report.append("RTL files with no statement run in any test build (not in the figures):")
         report += [f"  {path}" for path in unseen]
@@ -200,9 +206,14 @@ def main():
     # Decide
     line_percent = percent(lines_hit, lines_all)
     branch_percent = percent(branches_hit, branches_all)
-    met = line_percent >= TARGET and branch_percent >= TARGET and not unseen
+    missed = [name for (_, _, name), count in covers.items() if count == 0]
+    met = line_percent >= TARGET and branch_percent >= TARGET and not unseen and not missed
     if unseen:
         print(f"coverage: {len(unseen)} RTL files were not measured")
+    if missed:
+        print(f"coverage: cover properties never hit: {', '.join(missed)}")
+    print("coverage: no test plan lists cover points yet, so only the cover properties in rtl/"
+          " are checked")
     print(f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, target {TARGET:.0f}%,"
           f" {'met' if met else 'not met'}")
     if args.tests_status != 0:
