@@ -10,6 +10,10 @@ export OBJCACHE := ccache
 export CCACHE_DIR := $(CURDIR)/build/ccache
 endif
 
+# Test workers, and coverage builds in make test when TEST_COVERAGE=1 (make coverage then only merges)
+TEST_JOBS ?= auto
+TEST_COVERAGE ?= 0
+
 # Builds for lint and elab, each a file list (in rtl/, else from the top) and its top module
 BUILDS := \
 	dv/unit/common/lint.f:tb_common_lint \
@@ -55,7 +59,10 @@ elab:
 # Known issues are tests marked xfail, counted apart from failures
 test:
 	@mkdir -p build/test
-	@status=0; python3 -m pytest dv -q -n auto 2>&1 | tee build/test/pytest.log || status=$$?; \
+	@if [ "$(TEST_COVERAGE)" = 1 ]; then $(CLEAR_COVERAGE); echo "test: counting lines and branches"; fi
+	@status=0; ISZ_COVERAGE=$(TEST_COVERAGE) python3 -m pytest dv -q -n $(TEST_JOBS) 2>&1 | tee build/test/pytest.log \
+		|| status=$$?; \
+	if [ "$(TEST_COVERAGE)" = 1 ]; then echo $$status > build/coverage/tests.status; fi; \
 	awk -v status=$$status ' \
 		/^=*[ ]*[0-9]+ [a-z]+.* in [0-9.]+s/ { summary = $$0 } \
 		END { \
@@ -102,14 +109,26 @@ formal:
 
 # Line and branch coverage of the unit and top-level tests, in build/coverage/
 coverage:
-	@mkdir -p build/coverage
-	@find build/coverage -mindepth 2 -type d -name coverage -prune -exec rm -rf {} +
-	@status=0; ISZ_COVERAGE=1 python3 -m pytest dv -q -n $(COVERAGE_JOBS) -p no:cacheprovider \
-		> build/coverage/pytest.log 2>&1 || status=$$?; \
-	tail -n 1 build/coverage/pytest.log; \
+	@if [ "$(TEST_COVERAGE)" = 1 ]; then \
+		if [ ! -f build/coverage/tests.status ]; then \
+			echo "coverage: no data from make test TEST_COVERAGE=1, so nothing was measured"; exit 1; \
+		fi; \
+		status=$$(cat build/coverage/tests.status); \
+		echo "coverage: data of make test TEST_COVERAGE=1, which ended with status $$status"; \
+	else \
+		$(CLEAR_COVERAGE); \
+		echo "coverage: running every test with coverage builds"; \
+		status=0; ISZ_COVERAGE=1 python3 -m pytest dv -q -n $(COVERAGE_JOBS) -p no:cacheprovider \
+			> build/coverage/pytest.log 2>&1 || status=$$?; \
+		tail -n 1 build/coverage/pytest.log; \
+	fi; \
 	python3 scripts/coverage.py --tests-status $$status
 
 COVERAGE_JOBS ?= 2
+
+# Drop the data of earlier coverage runs and keep their builds
+CLEAR_COVERAGE = mkdir -p build/coverage; rm -f build/coverage/tests.status; \
+	find build/coverage -mindepth 2 -type d -name coverage -prune -exec rm -rf {} +
 
 # Synthesis builds, each a top module with its file list in syn/ or rtl/
 SYNTH_TOPS ?= isz_transport_c256 isz_transport

@@ -56,15 +56,16 @@ protocol models and `formal.rst` the proofs of the common parts.
 The test command, which `.ci/run` calls, is
 
 ```
-make -k lint elab test formal mutants
+make -k lint elab test formal mutants coverage TEST_COVERAGE=1
 ```
 
 `.ci/run` installs the Python packages it needs (cocotb 2.1, cocotbext-axi,
 pytest, pytest-xdist) and the system packages that may be missing. Verilator,
 slang, Yosys, SymbiYosys, eqy and bitwuzla are expected on the machine.
-`make coverage` runs every test again with coverage counting (outside CI,
-because it takes far longer than the other targets), `make model` runs the
-rumur models (outside CI), `make synth` the Yosys and OpenSTA run on ASAP7
+In CI, `make test TEST_COVERAGE=1` builds every test with coverage
+counting (about 3 % slower) and `make coverage TEST_COVERAGE=1` then merges
+and checks that data. A plain `make coverage` runs every test again with
+coverage counting. `make model` runs the rumur models (outside CI), `make synth` the Yosys and OpenSTA run on ASAP7
 and `make pnr` the layout of the units (both outside CI).
 
 | target | what it does |
