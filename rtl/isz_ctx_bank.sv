@@ -19,14 +19,12 @@ module isz_ctx_bank #(
     input isz_pkg::seg_mask_t              writeback_mask,
     input isz_pkg::ctx_t                   writeback_data,
 
-    input  logic                       fill_valid,
-    input  logic          [BANK_W-1:0] fill_bank,
-    input  logic          [ ROW_W-1:0] fill_row,
-    output isz_pkg::ctx_t              fill_data
+    input  logic                                  fill_valid,
+    input  logic          [BANK_W-1:0]            fill_bank,
+    input  logic          [ ROW_W-1:0]            fill_row,
+    output logic          [ BANKS-1:0]            fill_select,
+    output isz_pkg::ctx_t [ BANKS-1:0]            fill_data
 );
-
-  logic [BANKS-1:0] data_select;
-  logic [BANKS-1:0][isz_pkg::CTX_W-1:0] bank_rdata;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic writeback_here;
@@ -36,10 +34,11 @@ module isz_ctx_bank #(
     assign writeback_here = writeback_valid && writeback_bank == BANK_W'(b);
     assign fill_here = fill_valid && fill_bank == BANK_W'(b);
 
-    // Mark the bank whose data comes out next cycle
+    // Mark the bank whose data is out, and keep the mark until the next fill read, because
+    // the slice may write a fill over several cycles while the bank holds its output
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) data_select[b] <= 1'b0;
-      else data_select[b] <= fill_here;
+      if (!rst_n) fill_select[b] <= 1'b0;
+      else if (fill_valid) fill_select[b] <= fill_here;
     end
 
     // Select the bank address
@@ -71,16 +70,8 @@ module isz_ctx_bank #(
           .we   (we),
           .addr (addr),
           .wdata(wdata),
-          .rdata(bank_rdata[b][LSB+:WIDTH])
+          .rdata(fill_data[b][LSB+:WIDTH])
       );
-    end
-  end
-
-  // Select the read bank with its one-hot mark, which costs fewer gates than an indexed read
-  always_comb begin
-    fill_data = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      fill_data = fill_data | isz_pkg::ctx_t'(bank_rdata[b] & {isz_pkg::CTX_W{data_select[b]}});
     end
   end
 
@@ -95,6 +86,9 @@ module isz_ctx_bank #(
   a_one_access_per_bank :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       writeback_valid && fill_valid |-> writeback_bank != fill_bank);
+
+  a_one_fill_source :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(fill_select));
 
   a_sweep_alone :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

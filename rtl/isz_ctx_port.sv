@@ -4,8 +4,14 @@ module isz_ctx_port #(
     parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
     parameter int MAX_HELD = 4,
     parameter isz_pkg::seg_mask_t VIEW = '1,
+    parameter bit DIRECT = 1'b0,
     localparam int LINE_W = $clog2(CFG.cache_lines),
-    localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1
+    localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1,
+    localparam int VIEW_W = (VIEW[0] ? isz_pkg::seg_width(0) : 0) + (VIEW[1] ? isz_pkg::seg_width(1) : 0)
+        + (VIEW[2] ? isz_pkg::seg_width(2) : 0) + (VIEW[3] ? isz_pkg::seg_width(3) : 0)
+        + (VIEW[4] ? isz_pkg::seg_width(4) : 0) + (VIEW[5] ? isz_pkg::seg_width(5) : 0)
+        + (VIEW[6] ? isz_pkg::seg_width(6) : 0),
+    localparam int BUFFER_W = DIRECT ? 1 : VIEW_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,7 +44,12 @@ module isz_ctx_port #(
     output logic               [LINE_W-1:0] drain_line,
     output isz_pkg::seg_mask_t              drain_mask,
     input  logic                            drain_take,
-    output isz_pkg::ctx_t                   release_data
+    input  logic                            drain_done,
+    output logic               [BUFFER_W-1:0] release_view,
+
+    output logic                            direct_valid,
+    output logic               [LINE_W-1:0] direct_line,
+    output isz_pkg::seg_mask_t              direct_mask
 );
 
   typedef logic [SLOT_W-1:0] slot_t;
@@ -51,8 +62,6 @@ module isz_ctx_port #(
     return lsb;
   endfunction
 
-  localparam int VIEW_W = view_lsb(isz_pkg::NUM_SEGS);
-
   typedef struct packed {
     slot_t             slot;
     logic [LINE_W-1:0] line;
@@ -63,7 +72,8 @@ module isz_ctx_port #(
     SLOT_WAIT     = 3'd1,
     SLOT_QUEUED   = 3'd2,
     SLOT_HELD     = 3'd3,
-    SLOT_RELEASED = 3'd4
+    SLOT_RELEASED = 3'd4,
+    SLOT_DRAINING = 3'd5
   } slot_state_e;
 
   slot_state_e        [          MAX_HELD-1:0]             slot_state;
@@ -86,8 +96,7 @@ module isz_ctx_port #(
   logic               [          MAX_HELD-1:0]             release_match;
   logic                                                    release_hit;
   slot_t                                                   release_slot;
-  logic               [            VIEW_W-1:0]             release_view;
-  logic               [            VIEW_W-1:0]             stored_view;
+  slot_t                                                   draining_slot;
 
   // Allocate the lowest free slot. A slot stays taken until its release is drained into the
   // slice, so acq_ready can stay low for a few cycles after a release.
@@ -196,41 +205,67 @@ module isz_ctx_port #(
       end
       if (grant_take) slot_state[grant_slot] <= SLOT_HELD;
       if (rel_valid && release_hit) begin
-        slot_state[release_slot] <= SLOT_RELEASED;
+        slot_state[release_slot] <= DIRECT ? SLOT_FREE : SLOT_RELEASED;
         slot_mask[release_slot]  <= rel_mask;
       end
-      if (drain_take) slot_state[drain_slot] <= SLOT_FREE;
+      if (drain_done) slot_state[draining_slot] <= SLOT_FREE;
+      if (drain_take) slot_state[drain_slot] <= SLOT_DRAINING;
     end
   end
 
-  // Buffer released contexts here, because any number of ports can release into one slice in a
-  // cycle and the slice writes one release per cycle. The write enable is rel_valid alone, to
-  // keep the slot match off the enable net of every macro. A release always matches a slot.
-  // Keep only the segments of the port's view
-  for (genvar seg = 0; seg < isz_pkg::NUM_SEGS; seg++) begin : g_view
-    localparam int LSB = isz_pkg::seg_lsb(seg);
-    localparam int WIDTH = isz_pkg::seg_width(seg);
-
-    if (VIEW[seg]) begin : g_kept
-      assign release_view[view_lsb(seg)+:WIDTH] = rel_ctx[LSB+:WIDTH];
-      assign release_data[LSB+:WIDTH] = stored_view[view_lsb(seg)+:WIDTH];
-    end else begin : g_dropped
-      assign release_data[LSB+:WIDTH] = '0;
-    end
+  // Keep the slot of a release that is being written until the slice has written all of it,
+  // because its waiter name is still at the head of the line's queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) draining_slot <= '0;
+    else if (drain_take) draining_slot <= drain_slot;
   end
 
-  isz_ram_1r1w #(
-      .DEPTH(MAX_HELD),
-      .WIDTH(VIEW_W)
-  ) u_release_ram (
-      .clk  (clk),
-      .re   (drain_take),
-      .raddr(drain_slot),
-      .rdata(stored_view),
-      .we   (rel_valid),
-      .waddr(release_slot),
-      .wdata(release_view)
-  );
+  // A direct port's release goes to the line RAM in its own cycle, because the slice gives it
+  // the write ports of its view ahead of every other writer
+  assign direct_valid = DIRECT && rel_valid && release_hit;
+  assign direct_line  = slot_line[release_slot];
+  assign direct_mask  = rel_mask & VIEW;
+
+  // Buffer the release in the packed view, because several ports can release into one slice
+  // in a cycle and each needs a write port of its own. The store takes a direct port's release
+  // straight from its bus instead.
+  if (DIRECT) begin : g_direct
+    logic unused_release;
+
+    assign unused_release = ^rel_ctx;
+    assign release_view   = 1'b0;
+
+  end else begin : g_buffer
+    logic [VIEW_W-1:0] packed_view;
+
+    for (genvar seg = 0; seg < isz_pkg::NUM_SEGS; seg++) begin : g_view
+      localparam int LSB = isz_pkg::seg_lsb(seg);
+      localparam int WIDTH = isz_pkg::seg_width(seg);
+
+      if (VIEW[seg]) begin : g_kept
+        assign packed_view[view_lsb(seg)+:WIDTH] = rel_ctx[LSB+:WIDTH];
+      end else begin : g_dropped
+        logic unused_segment;
+
+        assign unused_segment = ^rel_ctx[LSB+:WIDTH];
+      end
+    end
+
+    // The write enable is rel_valid alone, to keep the slot match off the enable net of every
+    // macro. A release always matches a slot.
+    isz_ram_1r1w #(
+        .DEPTH(MAX_HELD),
+        .WIDTH(VIEW_W)
+    ) u_release_ram (
+        .clk  (clk),
+        .re   (drain_take),
+        .raddr(drain_slot),
+        .rdata(release_view),
+        .we   (rel_valid),
+        .waddr(release_slot),
+        .wdata(packed_view)
+    );
+  end
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random
@@ -273,6 +308,14 @@ module isz_ctx_port #(
 
   a_drain_offered :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drain_take |-> drain_valid);
+
+  a_drain_done_of_draining_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      drain_done |-> slot_state[draining_slot] == SLOT_DRAINING);
+
+  a_one_drain_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      drain_take |-> !(slot_state[draining_slot] == SLOT_DRAINING && !drain_done));
 
   a_admit_of_waiting_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

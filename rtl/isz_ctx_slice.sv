@@ -3,12 +3,16 @@
 module isz_ctx_slice #(
     parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
     parameter int MAX_HELD = 4,
+    parameter isz_pkg::seg_mask_t [isz_pkg::NUM_CTX_PORTS-1:0] VIEWS = '1,
+    parameter logic [isz_pkg::NUM_CTX_PORTS-1:0] DIRECT = '0,
     localparam int PORTS = isz_pkg::NUM_CTX_PORTS,
     localparam int PORT_W = $clog2(PORTS),
+    localparam int SEGS = isz_pkg::NUM_SEGS,
     localparam int LINES = CFG.cache_lines,
     localparam int LINE_W = $clog2(LINES),
     localparam int EVICTS = 4,
     localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1,
+    localparam int BANKS = CFG.ctx_banks,
     localparam int BANK_W = CFG.ctx_banks > 1 ? $clog2(CFG.ctx_banks) : 1,
     localparam int ROWS = CFG.conns / (CFG.ctx_slices * CFG.ctx_banks),
     localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1
@@ -38,7 +42,14 @@ module isz_ctx_slice #(
     input  logic               [PORTS-1:0][LINE_W-1:0] drain_line,
     input  isz_pkg::seg_mask_t [PORTS-1:0]             drain_mask,
     output logic               [PORTS-1:0]             drain_take,
-    input  isz_pkg::ctx_t      [PORTS-1:0]             release_data
+    output logic               [PORTS-1:0]             drain_hold,
+    output logic               [PORTS-1:0]             drain_done,
+
+    input logic               [PORTS-1:0]             direct_valid,
+    input logic               [PORTS-1:0][LINE_W-1:0] direct_line,
+    input isz_pkg::seg_mask_t [PORTS-1:0]             direct_mask,
+
+    input isz_pkg::ctx_t [PORTS-1:0] release_data
 );
 
   typedef logic [LINE_W-1:0] line_t;
@@ -72,6 +83,18 @@ module isz_ctx_slice #(
     return row_t'(conn >> ($clog2(CFG.ctx_slices) + BANK_W));
   endfunction
 
+  // Direct port that owns each segment's write port, if any
+  function automatic logic [SEGS-1:0][PORTS-1:0] direct_owners();
+    logic [SEGS-1:0][PORTS-1:0] owners;
+    owners = '0;
+    for (int s = 0; s < SEGS; s++) begin
+      for (int p = 0; p < PORTS; p++) owners[s][p] = DIRECT[p] && VIEWS[p][s];
+    end
+    return owners;
+  endfunction
+
+  localparam logic [SEGS-1:0][PORTS-1:0] OWNER = direct_owners();
+
   // Line tags, locks and waiter lists
   logic               [          LINES-1:0]               line_valid;
   isz_pkg::conn_t     [          LINES-1:0]               line_tag;
@@ -83,7 +106,7 @@ module isz_ctx_slice #(
   waiter_t            [          PORTS-1:0][MAX_HELD-1:0] waiter_next;
   logic               [          LINES-1:0]               queue_append;
   logic               [          LINES-1:0]               queue_pop;
-  waiter_t                                                pop_next;
+  waiter_t            [          LINES-1:0]               pop_next;
 
   // Admission
   logic               [          PORTS-1:0]               admit_pick;
@@ -114,51 +137,57 @@ module isz_ctx_slice #(
   logic                                                   fill_valid;
   line_t                                                  fill_line;
   logic                                                   fill_go;
+  logic                                                   fill_candidate;
+  line_t                                                  fill_line_next;
+  logic                                                   fill_pop;
+  logic                                                   fill_push;
+  logic                                                   fill_possible;
   isz_pkg::conn_t                                         fill_conn;
   bank_t                                                  fill_bank;
   row_t                                                   fill_row;
-  waiter_t                                                fill_owner;
-  logic                                                   fill_grant;
+  logic               [          BANKS-1:0]               fill_select;
+  isz_pkg::ctx_t      [          BANKS-1:0]               fill_data;
+  logic                                                   fill_write_valid;
+  line_t                                                  fill_write_line;
   logic                                                   writeback_write_valid;
   bank_t                                                  writeback_write_bank;
   row_t                                                   writeback_write_row;
   isz_pkg::seg_mask_t                                     writeback_write_mask;
-  logic                                                   fill_write_valid;
-  line_t                                                  fill_write_line;
-  isz_pkg::ctx_t                                          fill_data;
-  isz_pkg::ctx_t                                          writeback_data;
-  logic               [          PORTS-1:0]               grant_fill_take;
-  logic               [          PORTS-1:0]               grant_read_take;
 
   // Grant reads
   logic               [          PORTS-1:0]               grant_request;
   logic               [          PORTS-1:0]               grant_pick;
   logic                                                   grant_read_go;
   line_t                                                  grant_pick_line;
+  isz_pkg::seg_mask_t                                     grant_pick_view;
   isz_pkg::seg_mask_t                                     grant_pick_dirty;
   isz_pkg::seg_mask_t [          PORTS-1:0]               port_dirty;
   logic               [          PORTS-1:0]               port_conflict;
-  logic               [          LINES-1:0]               line_conflict;
   logic                                                   pick_conflict;
 
-  // Release drains
+  // Release writes: one drain at a time, behind the direct releases
   logic               [          PORTS-1:0]               drain_pick;
   logic                                                   drain_go;
-  logic                                                   drain_write_valid;
-  port_t                                                  drain_write_port;
-  logic               [          PORTS-1:0]               drain_write_pick;
-  isz_pkg::ctx_t                                          drain_write_data;
-
-  // Line RAM dirty-copy access, shared with the init sweep
-  logic                                                   line_write_valid;
-  line_t                                                  line_write_line;
-  isz_pkg::seg_mask_t                                     line_write_mask;
+  logic                                                   write_valid;
+  line_t                                                  write_line;
+  isz_pkg::seg_mask_t                                     write_mask;
+  logic               [          PORTS-1:0]               write_pick;
+  port_t                                                  write_port;
+  slot_t                                                  write_slot;
+  logic                                                   write_stalled;
+  isz_pkg::seg_mask_t                                     direct_write;
+  isz_pkg::seg_mask_t                                     op_write;
+  logic                                                   write_done;
+  logic                                                   write_free;
+  logic               [           SEGS-1:0]               release_enable;
+  logic               [           SEGS-1:0][LINE_W-1:0]   release_line;
+  logic               [           SEGS-1:0][ PORTS-1:0]   release_port;
   logic                                                   line_read_valid;
   line_t                                                  line_read_line;
   isz_pkg::seg_mask_t                                     line_read_mask;
-  slot_t                                                  drain_write_slot;
-  line_t                                                  drain_write_line;
-  isz_pkg::seg_mask_t                                     drain_write_mask;
+  isz_pkg::ctx_t                                          writeback_data;
+  isz_pkg::seg_mask_t [          LINES-1:0]               dirty_set;
+  waiter_t                                                append_tail;
 
   // Pick one acquire, round-robin among ports
   isz_rr_arb #(
@@ -193,7 +222,8 @@ module isz_ctx_slice #(
     hit = hit_vector != '0;
   end
 
-  // Choose the victim among idle lines
+  // Choose the victim among idle lines. A line whose release is still on its way to the line
+  // RAM keeps its owner in the waiter queue, so it is never idle.
   always_comb begin
     for (int i = 0; i < LINES; i++) begin
       evictable[i] = !line_valid[i] || (line_state[i] == LINE_READY && !queue_busy[i]);
@@ -246,18 +276,16 @@ module isz_ctx_slice #(
       .level  (evict_level)
   );
 
-  // Offer grant reads for owners of ready lines
+  // Offer grant reads for owners of ready lines. A direct port gets none while a fill or drain
+  // waits behind its releases, so its releases stop within a hold time.
   always_comb begin
-    for (int i = 0; i < LINES; i++) begin
-      line_conflict[i] = (line_dirty[i] & evict_head.mask) != '0;
-    end
     for (int p = 0; p < PORTS; p++) begin
       line_t line;
       line = grant_line[p];
       grant_request[p] = grant_valid[p] && line_state[line] == LINE_READY && queue_busy[line]
-          && queue_head[line] == {port_t'(p), grant_slot[p]};
-      port_dirty[p] = line_dirty[line];
-      port_conflict[p] = writeback_needed && line_conflict[line];
+          && queue_head[line] == {port_t'(p), grant_slot[p]} && !(DIRECT[p] && write_stalled);
+      port_dirty[p] = VIEWS[p] & line_dirty[line];
+      port_conflict[p] = writeback_needed && (port_dirty[p] & evict_head.mask) != '0;
     end
   end
 
@@ -273,10 +301,12 @@ module isz_ctx_slice #(
 
   always_comb begin
     grant_pick_line  = '0;
+    grant_pick_view  = '0;
     grant_pick_dirty = '0;
     for (int p = 0; p < PORTS; p++) begin
       if (grant_pick[p]) begin
         grant_pick_line  = grant_pick_line | grant_line[p];
+        grant_pick_view  = grant_pick_view | VIEWS[p];
         grant_pick_dirty = grant_pick_dirty | port_dirty[p];
       end
     end
@@ -284,15 +314,14 @@ module isz_ctx_slice #(
   end
 
   // Share the dirty copy's read port between grants and write-backs, taking turns when a
-  // waiting grant needs a segment that the write-back reads. The write-back looks at every
-  // waiting grant rather than the arbiter's pick to keep the pick off its path. A grant
-  // straight from a fill goes first, because the slice has one grant data bus.
+  // waiting grant needs a dirty segment that the write-back reads. The write-back looks at every
+  // waiting grant rather than the arbiter's pick to keep the pick off its path.
   assign writeback_needed = evict_valid && evict_head.mask != '0;
   assign read_contention = (grant_request & port_conflict) != '0;
   assign writeback_go = writeback_needed && fill_ready && (writeback_first || !read_contention);
-  assign grant_read_go = grant_pick != '0 && !fill_grant && !(writeback_go && pick_conflict);
+  assign grant_read_go = grant_pick != '0 && !(writeback_go && pick_conflict);
   assign evict_pop = evict_valid && fill_ready && (writeback_go || !writeback_needed);
-  assign grant_read_take = grant_read_go ? grant_pick : '0;
+  assign grant_take = grant_read_go ? grant_pick : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) writeback_first <= 1'b0;
@@ -320,45 +349,57 @@ module isz_ctx_slice #(
   ) u_fill_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(evict_pop),
+      .s_valid(fill_push),
       .s_ready(fill_ready),
       .s_data (evict_head.line),
       .m_valid(fill_valid),
-      .m_ready(fill_go),
+      .m_ready(fill_pop),
       .m_data (fill_line),
       .level  (fill_level)
   );
 
-  // Fill when the bank is not taking a write-back
-  assign fill_conn = line_tag[fill_line];
+  // Take the fill straight from the eviction leaving the queue when no older fill waits. Its
+  // write-back reads the line in this cycle and the fill writes it a cycle later, and the bank
+  // is read now and written back next cycle, so neither order is broken.
+  assign fill_candidate = fill_valid || evict_pop;
+  assign fill_line_next = fill_valid ? fill_line : evict_head.line;
+  assign fill_conn = line_tag[fill_line_next];
   assign fill_bank = bank_of(fill_conn);
   assign fill_row = row_of(fill_conn);
-  assign fill_go = fill_valid && !(writeback_write_valid && writeback_write_bank == fill_bank);
+  assign fill_possible = fill_candidate
+      && !(writeback_write_valid && writeback_write_bank == fill_bank);
+  assign fill_pop = fill_go && fill_valid;
+  assign fill_push = evict_pop && !(fill_go && !fill_valid);
 
-  // Grant straight from the bank when the owner is next in its port order
-  assign fill_owner = queue_head[fill_line];
-  assign fill_grant = fill_go && grant_valid[fill_owner.port]
-      && grant_slot[fill_owner.port] == fill_owner.slot;
-
-  always_comb begin
-    grant_fill_take = '0;
-    if (fill_grant) grant_fill_take[fill_owner.port] = 1'b1;
-  end
-
-  assign grant_take = grant_read_take | grant_fill_take;
-
+  // Write the fill into the clean copy one cycle after the bank read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_write_valid <= 1'b0;
       fill_write_line  <= '0;
     end else begin
       fill_write_valid <= fill_go;
-      fill_write_line  <= fill_line;
+      fill_write_line  <= fill_line_next;
     end
   end
 
-  // Drain one release per cycle, round robin. Releases of lines with waiters get no priority,
-  // because that starved the other releases under a hot connection's traffic.
+  assign fill_go = fill_possible;
+
+  // Direct releases take their segments' write ports of the dirty copy in their own cycle. The
+  // drain in the write stage writes the rest and keeps the blocked segments for the next cycle,
+  // which works because the port buffer holds its read data until its next read.
+  always_comb begin
+    direct_write = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (DIRECT[p] && direct_valid[p]) direct_write = direct_write | direct_mask[p];
+    end
+  end
+
+  assign op_write   = write_valid ? write_mask & ~direct_write : '0;
+  assign write_done = write_valid && (write_mask & direct_write) == '0;
+  assign write_free = !write_valid || write_done;
+
+  // Start a drain when the write stage frees up, round robin over the ports. Fills write the
+  // other copy, so a drain never waits for a fill.
   isz_rr_arb #(
       .N(PORTS)
   ) u_drain_arbiter (
@@ -369,134 +410,90 @@ module isz_ctx_slice #(
       .advance(drain_go)
   );
 
-  assign drain_go   = drain_pick != '0;
-  assign drain_take = drain_pick;
+  assign drain_go   = write_free && drain_valid != '0;
+  assign drain_take = drain_go ? drain_pick : '0;
 
+  // Hold the drain until every segment of it is written
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_write_valid <= 1'b0;
-      drain_write_pick  <= '0;
-      drain_write_port  <= '0;
-      drain_write_slot  <= '0;
-      drain_write_line  <= '0;
-      drain_write_mask  <= '0;
+      write_valid   <= 1'b0;
+      write_line    <= '0;
+      write_mask    <= '0;
+      write_pick    <= '0;
+      write_port    <= '0;
+      write_slot    <= '0;
+      write_stalled <= 1'b0;
     end else begin
-      drain_write_valid <= drain_go;
-      drain_write_pick  <= drain_pick;
-      drain_write_port  <= '0;
-      drain_write_slot  <= '0;
-      drain_write_line  <= '0;
-      drain_write_mask  <= '0;
-      for (int p = 0; p < PORTS; p++) begin
-        if (drain_pick[p]) begin
-          drain_write_port <= port_t'(p);
-          drain_write_slot <= drain_slot[p];
-          drain_write_line <= drain_line[p];
-          drain_write_mask <= drain_mask[p];
-        end
-      end
-    end
-  end
-
-  // Select the drained port's buffer with its one-hot pick, which costs fewer gates than an
-  // indexed read on a bus this wide
-  always_comb begin
-    drain_write_data = '0;
-    for (int p = 0; p < PORTS; p++) begin
-      drain_write_data = drain_write_data | ({isz_pkg::CTX_W{drain_write_pick[p]}} & release_data[p]);
-    end
-  end
-
-  // Update tags, states and dirty bits
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_valid <= '0;
-      line_tag   <= '0;
-      line_state <= {LINES{LINE_READY}};
-      line_dirty <= '0;
-    end else begin
-      if (evict_push) begin
-        line_valid[victim_line] <= 1'b1;
-        line_tag[victim_line]   <= pick_conn;
-        line_state[victim_line] <= LINE_MISS;
-        line_dirty[victim_line] <= '0;
-      end
-      if (fill_go) line_state[fill_line] <= LINE_FILLING;
-
-      // Keep a line from grant reads in the cycle of its fill write, because a read in that
-      // cycle would return the old data.
-      if (fill_write_valid) line_state[fill_write_line] <= LINE_READY;
-      if (drain_write_valid) begin
-        line_dirty[drain_write_line] <= line_dirty[drain_write_line] | drain_write_mask;
-      end
-    end
-  end
-
-  // Append admitted acquires and pop drained owners. The owner leaves only in the cycle its
-  // release is written, so the next owner's grant read comes a cycle later and sees it.
-  always_comb begin
-    for (int i = 0; i < LINES; i++) begin
-      queue_append[i] = admit_go && admit_line == line_t'(i);
-      queue_pop[i] = drain_write_valid && drain_write_line == line_t'(i);
-    end
-  end
-
-  // Only the drained line pops, so look up its next waiter once
-  assign pop_next = waiter_next[queue_head[drain_write_line].port][queue_head[drain_write_line].slot];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_busy  <= '0;
-      queue_head  <= '0;
-      queue_tail  <= '0;
-      waiter_next <= '0;
-    end else begin
-      for (int i = 0; i < LINES; i++) begin
-        if (queue_pop[i] && queue_head[i] == queue_tail[i]) begin
-          queue_busy[i] <= queue_append[i];
-          queue_head[i] <= pick_waiter;
-          queue_tail[i] <= pick_waiter;
-        end else begin
-          if (queue_pop[i]) queue_head[i] <= pop_next;
-          if (queue_append[i] && !queue_busy[i]) begin
-            queue_busy[i] <= 1'b1;
-            queue_head[i] <= pick_waiter;
-            queue_tail[i] <= pick_waiter;
-          end else if (queue_append[i]) begin
-            waiter_next[queue_tail[i].port][queue_tail[i].slot] <= pick_waiter;
-            queue_tail[i] <= pick_waiter;
+      write_stalled <= write_valid && !write_done;
+      if (drain_go) begin
+        write_valid <= 1'b1;
+        write_pick  <= drain_pick;
+        write_line  <= '0;
+        write_mask  <= '0;
+        write_port  <= '0;
+        write_slot  <= '0;
+        for (int p = 0; p < PORTS; p++) begin
+          if (drain_pick[p]) begin
+            write_line <= drain_line[p];
+            write_mask <= drain_mask[p];
+            write_port <= port_t'(p);
+            write_slot <= drain_slot[p];
           end
         end
+      end else if (write_done) begin
+        write_valid <= 1'b0;
+      end else begin
+        write_mask <= write_mask & direct_write;
       end
     end
   end
 
-  // Write zeros to line 0 of the dirty copy, then read it for the whole sweep, so the banks are
-  // cleared from the line RAM's output and their write data needs no gate. The drain data is
-  // zero then, because no port has drained since reset.
-  assign line_write_valid = drain_write_valid || init_clear;
-  assign line_write_line  = init_clear ? '0 : drain_write_line;
-  assign line_write_mask  = init_clear ? '1 : drain_write_mask;
-  assign line_read_valid  = writeback_go || init_read;
-  assign line_read_line   = init_read ? '0 : evict_head.line;
-  assign line_read_mask   = init_read ? '1 : evict_head.mask;
+  // Tell the other slice which port buffer's output this slice still needs
+  assign drain_hold = write_valid ? write_pick : '0;
+  assign drain_done = write_done ? write_pick : '0;
+
+  // Address and source of each segment's release write. After reset, line 0 of the dirty copy
+  // is written with zeros, because no source is selected then.
+  always_comb begin
+    for (int seg = 0; seg < SEGS; seg++) begin
+      release_enable[seg] = direct_write[seg] || op_write[seg] || init_clear;
+      release_line[seg]   = op_write[seg] ? write_line : '0;
+      release_port[seg]   = '0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (OWNER[seg][p] && direct_valid[p] && direct_mask[p][seg]) begin
+          release_line[seg]    = direct_line[p];
+          release_port[seg][p] = 1'b1;
+        end
+        if (op_write[seg] && write_pick[p]) release_port[seg][p] = 1'b1;
+      end
+    end
+  end
+
+  // Read line 0 of the dirty copy for the whole init sweep, so the banks are cleared from the
+  // line RAM's output and their write data needs no gate
+  assign line_read_valid = writeback_go || init_read;
+  assign line_read_line  = init_read ? '0 : evict_head.line;
+  assign line_read_mask  = init_read ? '1 : evict_head.mask;
 
   isz_ctx_line_ram #(
-      .LINES(LINES)
+      .LINES(LINES),
+      .BANKS(BANKS),
+      .VIEWS(VIEWS)
   ) u_line_ram (
       .clk            (clk),
       .rst_n          (rst_n),
       .fill_valid     (fill_write_valid),
       .fill_line      (fill_write_line),
-      .fill_data      (fill_data),
-      .release_valid  (line_write_valid),
-      .release_line   (line_write_line),
-      .release_mask   (line_write_mask),
-      .release_data   (drain_write_data),
+      .fill_bank      (fill_select),
+      .bank_data      (fill_data),
+      .release_enable (release_enable),
+      .release_line   (release_line),
+      .release_port   (release_port),
+      .release_data   (release_data),
       .grant_valid    (grant_read_go),
       .grant_line     (grant_pick_line),
+      .grant_view     (grant_pick_view),
       .grant_dirty    (grant_pick_dirty),
-      .grant_fill     (fill_grant),
       .grant_data     (grant_data),
       .writeback_valid(line_read_valid),
       .writeback_line (line_read_line),
@@ -519,8 +516,104 @@ module isz_ctx_slice #(
       .fill_valid     (fill_go),
       .fill_bank      (fill_bank),
       .fill_row       (fill_row),
+      .fill_select    (fill_select),
       .fill_data      (fill_data)
   );
+
+  // Collect the dirty segments written to each line
+  always_comb begin
+    for (int i = 0; i < LINES; i++) begin
+      dirty_set[i] = write_line == line_t'(i) ? op_write : '0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (DIRECT[p] && direct_valid[p] && direct_line[p] == line_t'(i)) begin
+          dirty_set[i] = dirty_set[i] | direct_mask[p];
+        end
+      end
+    end
+  end
+
+  // Update tags, states and dirty bits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid <= '0;
+      line_tag   <= '0;
+      line_state <= {LINES{LINE_READY}};
+      line_dirty <= '0;
+    end else begin
+      for (int i = 0; i < LINES; i++) line_dirty[i] <= line_dirty[i] | dirty_set[i];
+      if (evict_push) begin
+        line_valid[victim_line] <= 1'b1;
+        line_tag[victim_line]   <= pick_conn;
+        line_state[victim_line] <= LINE_MISS;
+        line_dirty[victim_line] <= '0;
+      end
+      if (fill_go) line_state[fill_line_next] <= LINE_FILLING;
+
+      // Keep a line from grant reads in the cycle of its fill write, because a read in that
+      // cycle would return the old data
+      if (fill_write_valid) line_state[fill_write_line] <= LINE_READY;
+    end
+  end
+
+  // Append admitted acquires and pop owners whose release is in the line RAM. The owner leaves
+  // only in the cycle its last segment is written, so the next owner's grant read comes a
+  // cycle later and sees it.
+  always_comb begin
+    waiter_t head;
+    waiter_t next;
+    head = queue_head[write_line];
+    next = waiter_next[head.port][head.slot];
+    for (int i = 0; i < LINES; i++) begin
+      queue_append[i] = admit_go && admit_line == line_t'(i);
+      queue_pop[i] = write_done && write_line == line_t'(i);
+      pop_next[i] = queue_pop[i] ? next : '0;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      if (DIRECT[p]) begin
+        head = queue_head[direct_line[p]];
+        next = waiter_next[head.port][head.slot];
+        for (int i = 0; i < LINES; i++) begin
+          if (direct_valid[p] && direct_line[p] == line_t'(i)) begin
+            queue_pop[i] = 1'b1;
+            pop_next[i]  = pop_next[i] | next;
+          end
+        end
+      end
+    end
+  end
+
+  assign append_tail = queue_tail[admit_line];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_busy  <= '0;
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      waiter_next <= '0;
+    end else begin
+      // Link the admitted acquire behind the tail of a line that keeps waiters
+      if (admit_go && queue_busy[admit_line]
+          && !(queue_pop[admit_line] && queue_head[admit_line] == append_tail)) begin
+        waiter_next[append_tail.port][append_tail.slot] <= pick_waiter;
+      end
+      for (int i = 0; i < LINES; i++) begin
+        if (queue_pop[i] && queue_head[i] == queue_tail[i]) begin
+          queue_busy[i] <= queue_append[i];
+          queue_head[i] <= pick_waiter;
+          queue_tail[i] <= pick_waiter;
+        end else begin
+          if (queue_pop[i]) queue_head[i] <= pop_next[i];
+          if (queue_append[i] && !queue_busy[i]) begin
+            queue_busy[i] <= 1'b1;
+            queue_head[i] <= pick_waiter;
+            queue_tail[i] <= pick_waiter;
+          end else if (queue_append[i]) begin
+            queue_tail[i] <= pick_waiter;
+          end
+        end
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random
@@ -544,7 +637,31 @@ module isz_ctx_slice #(
     end
   end
 
+  // Track which lines have a granted owner that has not yet left the queue
+  logic [LINES-1:0] line_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_held <= '0;
+    end else begin
+      for (int i = 0; i < LINES; i++) if (queue_pop[i]) line_held[i] <= 1'b0;
+      if (grant_read_go) line_held[grant_pick_line] <= 1'b1;
+    end
+  end
+
+  // One holder per line, so per connection, and only the holder's release unlocks it
+  a_one_holder_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      grant_read_go |-> !line_held[grant_pick_line]);
+
   for (genvar i = 0; i < LINES; i++) begin : g_line_check
+    a_release_by_holder :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) queue_pop[i] |-> line_held[i]);
+
+    a_held_line_not_victim :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        line_held[i] |-> !victim_vector[i]);
+
     a_queue_busy_matches_count :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) queue_busy[i] == (waiter_count[i] != 0));
 
@@ -559,19 +676,41 @@ module isz_ctx_slice #(
         line_state[i] != LINE_READY |-> line_valid[i] && queue_busy[i]);
   end
 
+  for (genvar s = 0; s < SEGS; s++) begin : g_segment_check
+    a_one_direct_owner :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(OWNER[s]));
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port_check
+    if (DIRECT[p]) begin : g_direct
+      a_direct_by_owner :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          direct_valid[p] |-> queue_head[direct_line[p]].port == port_t'(p)
+          && line_state[direct_line[p]] == LINE_READY);
+
+      a_direct_port_never_drains :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !drain_valid[p]);
+    end else begin : g_buffered
+      a_buffered_port_never_direct :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !direct_valid[p]);
+    end
+  end
+
   a_init_alone :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      init_clear || init_read |-> !drain_write_valid && !writeback_go && drain_write_pick == '0);
+      init_clear || init_read |-> !write_valid && !writeback_go && direct_write == '0
+      && !fill_write_valid);
 
   a_hit_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(hit_vector));
 
   a_drain_by_owner :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      drain_write_valid |-> queue_head[drain_write_line] == {drain_write_port, drain_write_slot});
+      write_valid |-> queue_head[write_line] == {write_port, write_slot});
 
-  a_owner_port_exists :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_go |-> 32'(fill_owner.port) < PORTS);
+  a_fill_into_pending_line :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fill_write_valid |-> line_state[fill_write_line] == LINE_FILLING);
 
   a_one_grant_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(grant_take));
@@ -580,14 +719,22 @@ module isz_ctx_slice #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) evict_push |-> evict_ready);
 
   a_fill_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) evict_pop |-> fill_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_push |-> fill_ready);
 
   a_misses_fit_in_cache :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(evict_level) + 32'(fill_level) <= LINES);
 
   a_fill_of_missing_line :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      fill_valid |-> line_state[fill_line] == LINE_MISS);
+      fill_candidate |-> line_state[fill_line_next] == LINE_MISS);
+
+  a_start_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drain_go |-> write_free);
+
+  // A line is never a victim while its release is on its way
+  a_no_victim_with_release :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      evict_push && write_valid |-> victim_line != write_line);
 `endif
 
 endmodule

@@ -30,6 +30,48 @@ module isz_ctx_store #(
 
   typedef logic [SLICE_W-1:0] slice_t;
 
+  // Choose the ports that write the line RAM straight from their release bus, widest view
+  // first, as long as their views are disjoint. The others release into a buffer of their own.
+  function automatic int view_width(isz_pkg::seg_mask_t view);
+    int width;
+    width = 0;
+    for (int seg = 0; seg < isz_pkg::NUM_SEGS; seg++) if (view[seg]) width += isz_pkg::seg_width(seg);
+    return width;
+  endfunction
+
+  function automatic int view_offset(isz_pkg::seg_mask_t view, int seg);
+    int offset;
+    offset = 0;
+    for (int t = 0; t < seg; t++) if (view[t]) offset += isz_pkg::seg_width(t);
+    return offset;
+  endfunction
+
+  function automatic logic [PORTS-1:0] direct_ports();
+    logic [PORTS-1:0] chosen;
+    isz_pkg::seg_mask_t taken;
+    chosen = '0;
+    taken  = '0;
+    for (int round = 0; round < PORTS; round++) begin
+      int best;
+      int best_width;
+      best = -1;
+      best_width = 0;
+      for (int p = PORTS - 1; p >= 0; p--) begin
+        if (!chosen[p] && (VIEWS[p] & taken) == '0 && view_width(VIEWS[p]) > best_width) begin
+          best = p;
+          best_width = view_width(VIEWS[p]);
+        end
+      end
+      if (best >= 0) begin
+        chosen[best] = 1'b1;
+        taken = taken | VIEWS[best];
+      end
+    end
+    return chosen;
+  endfunction
+
+  localparam logic [PORTS-1:0] DIRECT = direct_ports();
+
   logic               [ ROW_W-1:0]             init_row;
   logic               [       1:0]             init_prime;
   logic                                        init_sweep;
@@ -52,15 +94,22 @@ module isz_ctx_store #(
   isz_pkg::seg_mask_t [ PORTS-1:0]             drain_mask;
   logic               [ PORTS-1:0]             drain_take;
   isz_pkg::ctx_t      [ PORTS-1:0]             release_data;
+  logic               [ PORTS-1:0]             direct_valid;
+  logic               [ PORTS-1:0][LINE_W-1:0] direct_line;
+  isz_pkg::seg_mask_t [ PORTS-1:0]             direct_mask;
 
   // Slice side
   logic               [SLICES-1:0][ PORTS-1:0] admit_here;
   logic               [SLICES-1:0][ PORTS-1:0] grant_here;
   logic               [SLICES-1:0][ PORTS-1:0] drain_here;
+  logic               [SLICES-1:0][ PORTS-1:0] direct_here;
   logic               [SLICES-1:0][ PORTS-1:0] slice_admit_take;
   logic               [SLICES-1:0][LINE_W-1:0] slice_admit_line;
   logic               [SLICES-1:0][ PORTS-1:0] slice_grant_take;
   logic               [SLICES-1:0][ PORTS-1:0] slice_drain_take;
+  logic               [SLICES-1:0][ PORTS-1:0] slice_drain_hold;
+  logic               [SLICES-1:0][ PORTS-1:0] slice_drain_done;
+  logic               [ PORTS-1:0]             drain_done;
   isz_pkg::ctx_t      [SLICES-1:0]             slice_grant_data;
 
   // Grant output selects
@@ -83,10 +132,15 @@ module isz_ctx_store #(
   assign init_sweep = !init_done && init_prime == 2'd0;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
+    localparam int BUFFER_W = DIRECT[p] ? 1 : view_width(VIEWS[p]);
+
+    logic [BUFFER_W-1:0] release_view;
+
     isz_ctx_port #(
         .CFG     (CFG),
         .MAX_HELD(MAX_HELD),
-        .VIEW    (VIEWS[p])
+        .VIEW    (VIEWS[p]),
+        .DIRECT  (DIRECT[p])
     ) u_port (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -114,8 +168,33 @@ module isz_ctx_store #(
         .drain_line  (drain_line[p]),
         .drain_mask  (drain_mask[p]),
         .drain_take  (drain_take[p]),
-        .release_data(release_data[p])
+        .drain_done  (drain_done[p]),
+        .release_view(release_view),
+        .direct_valid(direct_valid[p]),
+        .direct_line (direct_line[p]),
+        .direct_mask (direct_mask[p])
     );
+
+    // Give the slices a direct port's release straight from its bus and the others' from their
+    // buffers. Bits outside the view are never read, so they carry the bus rather than a
+    // constant.
+    if (DIRECT[p]) begin : g_bus
+      logic unused_buffer;
+
+      assign unused_buffer   = release_view[0];
+      assign release_data[p] = rel_ctx[p];
+    end else begin : g_buffer
+      for (genvar seg = 0; seg < isz_pkg::NUM_SEGS; seg++) begin : g_view
+        localparam int LSB = isz_pkg::seg_lsb(seg);
+        localparam int WIDTH = isz_pkg::seg_width(seg);
+
+        if (VIEWS[p][seg]) begin : g_kept
+          assign release_data[p][LSB+:WIDTH] = release_view[view_offset(VIEWS[p], seg)+:WIDTH];
+        end else begin : g_dropped
+          assign release_data[p][LSB+:WIDTH] = rel_ctx[p][LSB+:WIDTH];
+        end
+      end
+    end
   end
 
   // Steer each port's requests to the slice of their connection
@@ -125,6 +204,12 @@ module isz_ctx_store #(
         admit_here[s][p] = admit_valid[p] && slice_t'(admit_conn[p]) == slice_t'(s);
         grant_here[s][p] = grant_valid[p] && slice_t'(grant_conn[p]) == slice_t'(s);
         drain_here[s][p] = drain_valid[p] && slice_t'(drain_conn[p]) == slice_t'(s);
+
+        // Keep a port buffer's output for a slice whose write of it is still in progress
+        for (int t = 0; t < SLICES; t++) begin
+          if (t != s && slice_drain_hold[t][p]) drain_here[s][p] = 1'b0;
+        end
+        direct_here[s][p] = direct_valid[p] && slice_t'(rel_conn[p]) == slice_t'(s);
       end
     end
   end
@@ -132,7 +217,9 @@ module isz_ctx_store #(
   for (genvar s = 0; s < SLICES; s++) begin : g_slice
     isz_ctx_slice #(
         .CFG     (CFG),
-        .MAX_HELD(MAX_HELD)
+        .MAX_HELD(MAX_HELD),
+        .VIEWS   (VIEWS),
+        .DIRECT  (DIRECT)
     ) u_slice (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -155,6 +242,11 @@ module isz_ctx_store #(
         .drain_line     (drain_line),
         .drain_mask     (drain_mask),
         .drain_take     (slice_drain_take[s]),
+        .drain_hold     (slice_drain_hold[s]),
+        .drain_done     (slice_drain_done[s]),
+        .direct_valid   (direct_here[s]),
+        .direct_line    (direct_line),
+        .direct_mask    (direct_mask),
         .release_data   (release_data)
     );
   end
@@ -165,10 +257,12 @@ module isz_ctx_store #(
       admit_take[p] = 1'b0;
       grant_take[p] = 1'b0;
       drain_take[p] = 1'b0;
+      drain_done[p] = 1'b0;
       for (int s = 0; s < SLICES; s++) begin
         admit_take[p] = admit_take[p] | slice_admit_take[s][p];
         grant_take[p] = grant_take[p] | slice_grant_take[s][p];
         drain_take[p] = drain_take[p] | slice_drain_take[s][p];
+        drain_done[p] = drain_done[p] | slice_drain_done[s][p];
       end
       admit_line[p] = slice_admit_line[slice_t'(admit_conn[p])];
     end
@@ -210,8 +304,8 @@ module isz_ctx_store #(
   localparam isz_pkg::ctx_t [PORTS-1:0] VIEW_BITS = all_view_bits();
 
   // Grant data comes straight from each slice's line RAM output, to avoid a context-wide
-  // register per port. Clients must capture it in the gnt_valid cycle. Every output bit needs
-  // a gate of its own anyway, so a shared bus would save nothing here.
+  // register per port. Clients must capture it in the gnt_valid cycle. Segments outside the
+  // port's view may carry a write-back read of the same cycle, so they are masked.
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       gnt_ctx[p] = '0;
@@ -303,7 +397,62 @@ module isz_ctx_store #(
     end
   end
 
+  // Number admissions, so that a grant can be checked against every older waiting acquire of
+  // the same connection. Two admissions of one cycle are in different slices, so they share a
+  // number.
+  localparam int TICKET_W = 16;
+
+  logic [TICKET_W-1:0] admit_ticket;
+  logic [PORTS-1:0][MAX_HELD-1:0] queued_valid;
+  logic [PORTS-1:0][MAX_HELD-1:0][TICKET_W-1:0] queued_ticket;
+  isz_pkg::conn_t [PORTS-1:0][MAX_HELD-1:0] queued_conn;
+  logic [PORTS-1:0] overtake_error;
+  logic [PORTS-1:0] unqueued_error;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      logic [TICKET_W-1:0] mine;
+      mine = queued_ticket[p][grant_slot[p]];
+      unqueued_error[p] = grant_take[p] && !queued_valid[p][grant_slot[p]];
+      overtake_error[p] = 1'b0;
+      for (int q = 0; q < PORTS; q++) begin
+        for (int k = 0; k < MAX_HELD; k++) begin
+          if (grant_take[p] && queued_valid[q][k] && queued_conn[q][k] == grant_conn[p]
+              && !(q == p && SLOT_W'(k) == grant_slot[p])
+              && $signed(queued_ticket[q][k] - mine) < 0) begin
+            overtake_error[p] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_ticket  <= '0;
+      queued_valid  <= '0;
+      queued_ticket <= '0;
+      queued_conn   <= '0;
+    end else begin
+      if (admit_take != '0) admit_ticket <= admit_ticket + 1'b1;
+      for (int p = 0; p < PORTS; p++) begin
+        if (grant_take[p]) queued_valid[p][grant_slot[p]] <= 1'b0;
+        if (admit_take[p]) begin
+          queued_valid[p][admit_slot[p]]  <= 1'b1;
+          queued_ticket[p][admit_slot[p]] <= admit_ticket;
+          queued_conn[p][admit_slot[p]]   <= admit_conn[p];
+        end
+      end
+    end
+  end
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port_check
+    a_grant_in_admission_order :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !overtake_error[p]);
+
+    a_grant_of_admitted_acquire :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !unqueued_error[p]);
+
     a_ready_after_init :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !init_done |-> !acq_ready[p]);
 

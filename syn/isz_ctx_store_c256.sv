@@ -17,7 +17,8 @@ module isz_ctx_store_c256 (
 );
 
   isz_ctx_store #(
-      .CFG(isz_pkg::CFG_C256)
+      .CFG  (isz_pkg::CFG_C256),
+      .VIEWS(isz_pkg::CTX_VIEWS)
   ) u_store (
       .*
   );

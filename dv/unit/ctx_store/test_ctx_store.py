@@ -346,12 +346,19 @@ async def all_lines_busy(dut):
     even = [c for c in range(bench.conns) if c % SLICES == 0]
     bench.hold_range = (6, 8)
     bench.picker = random_picker(bench, 1.0, even)
-    await bench.run(4000, "all_lines_busy")
+    probe = SliceProbe(dut, 0)
+    for n in range(4000):
+        await step_probed(bench, [probe])
+        if (n + 1) % PROGRESS_EVERY == 0:
+            cocotb.log.info("all_lines_busy: %d cycles, %d grants, %d stalled admissions",
+                            n + 1, bench.grants, probe.stalls)
     await bench.drain("all_lines_busy")
     bench.summary("all_lines_busy")
-    cocotb.log.info("all_lines_busy: peak of %d connections busy in slice 0 (%d lines)",
-                    bench.peak_busy[0], CACHE_LINES)
+    cocotb.log.info("all_lines_busy: peak of %d connections busy in slice 0 (%d lines), "
+                    "admission stalled %d cycles with no victim", bench.peak_busy[0], CACHE_LINES,
+                    probe.stalls)
     assert bench.peak_busy[0] > CACHE_LINES, "traffic never needed more lines than the cache has"
+    assert probe.stalls > 0, "admission never stalled for want of a victim"
 
 
 @cocotb.test()
@@ -416,15 +423,102 @@ async def wait_for(bench, condition, what, limit=LATENCY_BOUND):
     raise AssertionError(f"{what} did not happen within {limit} cycles")
 
 
+def direct_ports(views, widths):
+    """Ports that write the line RAM from their release bus: widest view first, disjoint views."""
+    chosen = []
+    taken = 0
+    while True:
+        best, best_width = None, 0
+        for p in reversed(range(PORTS)):
+            width = sum(widths[s] for s in range(SEGS) if views[p] >> s & 1)
+            if p not in chosen and views[p] & taken == 0 and width > best_width:
+                best, best_width = p, width
+        if best is None:
+            return chosen
+        chosen.append(best)
+        taken |= views[best]
+
+
+class SliceProbe:
+    """Counts what one slice's line RAM does each cycle."""
+
+    def __init__(self, dut, index):
+        self.slice = dut.u_store.g_slice[index].u_slice
+        self.fills = 0
+        self.drains = 0
+        self.met = 0
+        self.peak_parked = 0
+        self.parked_cycles = 0
+        self.stalls = 0
+        self.fill_cycles = set()
+        self.bench_cycle = lambda: 0
+
+    def sample(self):
+        sl = self.slice
+        fill = int(sl.fill_write_valid.value)
+        drain = int(sl.write_valid.value)
+        parked = bin(int(sl.drain_valid.value)).count("1")
+        self.fills += fill
+        self.drains += drain
+        if fill:
+            self.fill_cycles.add(self.bench_cycle())
+        self.met += bool(fill and drain)
+        self.peak_parked = max(self.peak_parked, parked)
+        self.parked_cycles += parked > 1
+        picked = int(sl.admit_pick.value)
+        if picked and not int(sl.hit.value) and int(sl.victim_vector.value) == 0:
+            self.stalls += 1
+
+
+async def step_probed(bench, probes, cycles=1):
+    for _ in range(cycles):
+        await bench.step()
+        for probe in probes:
+            probe.sample()
+
+
+async def wait_probed(bench, probes, condition, what, limit=LATENCY_BOUND):
+    for _ in range(limit):
+        if condition():
+            return
+        await step_probed(bench, probes)
+    raise AssertionError(f"{what} did not happen within {limit} cycles")
+
+
+async def drain_probed(bench, probes, name):
+    """Stop new acquires and step, sampling the probes, until every lock is released."""
+    bench.picker = lambda client: None
+    for _ in range(LATENCY_BOUND * 4):
+        await step_probed(bench, probes)
+        if all(c.offer is None and not c.waiting and not c.held for c in bench.clients):
+            return
+    raise AssertionError(f"{name}: locks still held or awaited after drain")
+
+
+async def read_back(bench, port, conns, name):
+    """Acquire every connection once with no hold, so each grant is checked against the model."""
+    offers = deque(conns)
+    bench.hold_range = (0, 0)
+    bench.picker = lambda client: offers.popleft() if client.port == port and offers else None
+    await wait_for(bench, lambda: not offers and bench.clients[port].offer is None,
+                   f"{name}: read-back acquires", limit=4 * LATENCY_BOUND)
+    await bench.drain(name, quiet=True)
+
+
 @cocotb.test()
 async def release_meets_fill(dut):
-    """A parked release and a fill on one slice in one cycle, with a waiter on the released line
-    and every other line busy, so the released line is the only victim once its waiter is done."""
+    """A release and a fill on one slice's segments in one cycle, with a waiter on the released
+    line and every other line busy, so the released line is the only victim once its waiter is
+    done. The releasing ports alternate between buffered ports and a direct one."""
     bench = await setup(dut, 18)
-    slice0 = dut.u_store.g_slice[0].u_slice
+    probe = SliceProbe(dut, 0)
+    probe.bench_cycle = lambda: bench.cycle
+    direct = direct_ports(bench.views, bench.seg_width)
+    cocotb.log.info("release_meets_fill: direct ports %s", direct)
+    arrivals = 0
     met_total = 0
     parked_total = 0
-    for offset in range(7):
+    for offset in range(8):
         await bench.start()
         bench.full_masks = True
         bench.hold_range = (2, 2)
@@ -437,49 +531,56 @@ async def release_meets_fill(dut):
         bench.picker = lambda client: offers[client.port].popleft() if offers[client.port] else None
         clients = bench.clients
 
-        # Lock every line of slice 0, four per port
-        for p in range(4):
-            for conn in lines[4 * p:4 * p + 4]:
+        # Lock every line of slice 0, four per port, with the direct port among the holders on
+        # odd offsets
+        holders = [0, 1, 2, 3]
+        misser, waiter = 5, 4
+        if offset % 2 and direct:
+            holders[0] = direct[0]
+            misser = next(p for p in range(PORTS) if p not in holders and p != waiter)
+        for k, p in enumerate(holders):
+            for conn in lines[4 * k:4 * k + 4]:
                 offers[p].append(conn)
                 clients[p].pinned.add(conn)
-        await wait_for(bench, lambda: sum(len(c.held) for c in clients) == CACHE_LINES,
-                       "locking every line")
+        await wait_probed(bench, [probe], lambda: sum(len(c.held) for c in clients) == CACHE_LINES,
+                          "locking every line")
 
         # Free one line, then queue waiters on two locked lines
-        clients[3].release_at(spare, bench.cycle)
-        await wait_for(bench, lambda: spare not in bench.holder, "release of the spare line")
-        await bench.run(4, "settle")
-        offers[4].extend([first, second])
-        await wait_for(bench, lambda: len(clients[4].waiting) == 2, "waiters on locked lines")
-        await bench.run(4, "settle")
+        clients[holders[3]].release_at(spare, bench.cycle)
+        await wait_probed(bench, [probe], lambda: spare not in bench.holder, "release of the spare line")
+        await step_probed(bench, [probe], 4)
+        offers[waiter].extend([first, second])
+        await wait_probed(bench, [probe], lambda: len(clients[waiter].waiting) == 2,
+                          "waiters on locked lines")
+        await step_probed(bench, [probe], 4)
 
-        # Miss into the spare line, and release both waited-on lines around its fill
-        offers[5].extend([missing, late])
-        clients[5].pinned.update([missing, late])
-        await wait_for(bench, lambda: any(c == missing for c, _ in clients[5].waiting),
-                       "acquire of the missing connection")
+        # Miss into the spare line, and release both waited-on lines around its fill, from the
+        # cycle the miss is accepted on
         start = bench.cycle
-        clients[0].release_at(first, start + offset)
-        clients[1].release_at(second, start + offset)
-        met = 0
-        parked = 0
-        for _ in range(12):
-            await bench.step()
-            fill = int(slice0.fill_write_valid.value)
-            drain = int(slice0.drain_write_valid.value)
-            waiting = bin(int(slice0.drain_valid.value)).count("1")
-            met += fill and drain
-            parked += waiting > 1
-        await wait_for(bench, lambda: any(h[1] == late for h in clients[5].held),
-                       "grant of the late connection")
+        met_before, parked_before = probe.met, probe.parked_cycles
+        offers[misser].extend([missing, late])
+        clients[misser].pinned.update([missing, late])
+        clients[holders[0]].release_at(first, start + offset // 2)
+        clients[holders[1]].release_at(second, start + offset // 2)
+        await step_probed(bench, [probe])
+        assert any(c == missing for c, _ in clients[misser].waiting), "missing connection not accepted"
+        await step_probed(bench, [probe], 12)
+        await wait_probed(bench, [probe], lambda: any(h[1] == late for h in clients[misser].held),
+                          "grant of the late connection")
         order = [e for e in bench.log if e[3] in (first, second, late)]
         late_grant = next(e[1] for e in order if e[0] == "grant" and e[3] == late)
-        freed = [e[1] for e in order if e[0] == "release" and e[2] == 4]
+        freed = [e[1] for e in order if e[0] == "release" and e[2] == waiter]
         assert freed and min(freed) < late_grant, (
             f"offset {offset}: {late} granted at {late_grant} before a waited-on line was free")
-        cocotb.log.info("release_meets_fill: offset %d, release and fill in one cycle %d times, "
-                        "%d cycles with a parked release, late miss granted at +%d",
-                        offset, met, parked, late_grant - start)
+        released = [e[1] for e in order if e[0] == "release" and e[3] in (first, second) and e[1] >= start]
+        arrived = sum(1 for c in released if c in probe.fill_cycles)
+        arrivals += arrived
+        met = probe.met - met_before
+        parked = probe.parked_cycles - parked_before
+        cocotb.log.info("release_meets_fill: offset %d, holders %s, %d releases arrived in a fill "
+                        "cycle, %d drain writes met a fill write, %d cycles with two parked "
+                        "releases, late miss granted at +%d",
+                        offset, holders, arrived, met, parked, late_grant - start)
         met_total += met
         parked_total += parked
 
@@ -488,28 +589,130 @@ async def release_meets_fill(dut):
             for conn in list(client.pinned):
                 client.release_at(conn, bench.cycle)
         await bench.drain("release_meets_fill", quiet=True)
-        bench.hold_range = (0, 0)
+        # Twice the cache's worth of other connections evicts every touched line first
+        await read_back(bench, 2, even[CACHE_LINES + 2:3 * CACHE_LINES + 2] + lines + [missing, late],
+                        "release_meets_fill")
+    cocotb.log.info("release_meets_fill: %d releases arrived in a fill cycle, %d drain writes met "
+                    "a fill write, %d cycles with two parked releases", arrivals, met_total,
+                    parked_total)
+    assert arrivals > 0, "no release arrived in the cycle of a fill write"
+    assert met_total > 0, "no drain write met a fill write"
+    assert parked_total > 0, "no two releases waited for the write port together"
+
+
+@cocotb.test()
+async def burst_release(dut):
+    """Three ports release into slice 0 in one cycle and the other three in the next, twice over,
+    with a waiter on every released line. Every waiter must see the data of its line's release."""
+    bench = await setup(dut, 19)
+    probe = SliceProbe(dut, 0)
+    for rounds in range(3):
+        await bench.start()
+        bench.full_masks = rounds != 1
+        bench.hold_range = (1, 3)
+        await bench.drain("burst_release", quiet=True)
+        even = [c for c in range(bench.conns) if c % SLICES == 0]
+        conns = bench.rng.sample(even[:CACHE_LINES + 4], 2 * PORTS)
+        offers = {p: deque() for p in range(PORTS)}
         bench.picker = lambda client: offers[client.port].popleft() if offers[client.port] else None
-        offers[2].extend(even[CACHE_LINES + 2:] + lines + [missing, late])
-        await wait_for(bench, lambda: not offers[2] and clients[2].offer is None,
-                       "read-back acquires", limit=4 * LATENCY_BOUND)
-        await bench.drain("release_meets_fill", quiet=True)
-    cocotb.log.info("release_meets_fill: %d cycles with a release and a fill together, "
-                    "%d with a parked release", met_total, parked_total)
-    assert met_total > 0, "no release met a fill in one cycle"
-    assert parked_total > 0, "no release waited for the write port"
+        clients = bench.clients
+
+        # Each port locks two connections of slice 0
+        for p in range(PORTS):
+            for conn in conns[2 * p:2 * p + 2]:
+                offers[p].append(conn)
+                clients[p].pinned.add(conn)
+        await wait_probed(bench, [probe], lambda: sum(len(c.held) for c in clients) == 2 * PORTS,
+                          "locking twelve lines")
+
+        # Queue a waiter from the next port on every locked line
+        for p in range(PORTS):
+            offers[(p + 1) % PORTS].extend(conns[2 * p:2 * p + 2])
+        await wait_probed(bench, [probe], lambda: all(len(c.waiting) == 2 for c in clients),
+                          "waiters on every locked line")
+        await step_probed(bench, [probe], 4)
+
+        # Release three ports a cycle, each port twice in a row
+        start = bench.cycle + 1
+        for p in range(PORTS):
+            group = 0 if p < PORTS // 2 else 1
+            clients[p].release_at(conns[2 * p], start + group)
+            clients[p].release_at(conns[2 * p + 1], start + 2 + group)
+        peak_before = probe.peak_parked
+        probe.peak_parked = 0
+        await drain_probed(bench, [probe], "burst_release")
+        releases = [e for e in bench.log if e[0] == "release" and start <= e[1] <= start + 3]
+        per_cycle = [sum(1 for e in releases if e[1] == start + k) for k in range(4)]
+        cocotb.log.info("burst_release: round %d, releases per cycle %s, peak of %d parked "
+                        "releases in slice 0", rounds, per_cycle, probe.peak_parked)
+        assert per_cycle == [3, 3, 3, 3], f"releases per cycle {per_cycle}, expected three each"
+        assert probe.peak_parked >= 2, "releases never queued for the write port"
+        probe.peak_parked = max(probe.peak_parked, peak_before)
+        await read_back(bench, rounds % PORTS, conns, "burst_release")
+    direct = direct_ports(bench.views, bench.seg_width)
+    directs = sum(1 for e in bench.log if e[0] == "release" and e[2] in direct and e[3] % SLICES == 0)
+    cocotb.log.info("burst_release: %d drains from buffers and %d direct releases in slice 0",
+                    probe.drains, directs)
+
+
+@cocotb.test()
+async def views_back_to_back(dut):
+    """Two ports of disjoint views, then two of overlapping views, acquire one connection in
+    consecutive cycles and release at once. Each sees the other's segments of its own view."""
+    bench = await setup(dut, 20)
+    views = bench.views
+    pairs = [(p, q) for p in range(PORTS) for q in range(PORTS) if p < q]
+    disjoint = [pq for pq in pairs if views[pq[0]] & views[pq[1]] == 0]
+    overlap = [pq for pq in pairs if views[pq[0]] & views[pq[1]] and views[pq[0]] != views[pq[1]]]
+    overlap = overlap or [pq for pq in pairs if views[pq[0]] & views[pq[1]]]
+    cocotb.log.info("views_back_to_back: views %s, disjoint pairs %s, overlapping pairs %s",
+                    [f"{v:02x}" for v in views], disjoint, overlap[:4])
+    if not disjoint:
+        cocotb.log.info("views_back_to_back: no two ports of this build have disjoint views, so "
+                        "only overlapping pairs run here")
+    bench.full_masks = False
+    bench.hold_range = (0, 1)
+    await bench.drain("views_back_to_back", quiet=True)
+    checked = 0
+    for first, second in disjoint[:3] + overlap[:3]:
+        for conn in bench.rng.sample(range(bench.conns), 4):
+            # Acquire in consecutive cycles: first, second, second, first
+            start = bench.cycle
+            pending = {first: [start + 1, start + 4], second: [start + 2, start + 3]}
+
+            def pick(client, pending=pending, conn=conn):
+                times = pending.get(client.port)
+                if times and bench.cycle >= times[0]:
+                    times.pop(0)
+                    return conn
+                return None
+
+            before = bench.grants
+            bench.picker = pick
+            await wait_for(bench, lambda: not pending[first] and not pending[second],
+                           "acquires of one connection")
+            await bench.drain("views_back_to_back", quiet=True)
+            grants = [e[2] for e in bench.log if e[0] == "grant" and e[3] == conn][-4:]
+            assert bench.grants - before == 4, f"{bench.grants - before} grants of {conn}"
+            assert grants == [first, second, second, first], (
+                f"connection {conn} granted to ports {grants}, expected admission order")
+            checked += 1
+    cocotb.log.info("views_back_to_back: %d connection runs checked", checked)
 
 
 # Build and run at a small connection count, and at the default one on the macro models
 
 
-# Narrow views of the third case, one segment mask a port
+# Narrow views, one segment mask a port. In the first set the configuration port alone writes
+# from its bus, and in the second three ports of disjoint views do.
 VIEWS = [0x1F, 0x7F, 0x23, 0x40, 0x31, 0x7F]
+SPLIT_VIEWS = [0x1F, 0x1F, 0x03, 0x40, 0x20, 0x1F]
 
 CASES = {
     "conns64": (64, False, None),
     "conns2048_macros": (2048, True, None),
     "conns64_views": (64, False, VIEWS),
+    "conns64_split_views": (64, False, SPLIT_VIEWS),
 }
 
 
