@@ -11,7 +11,8 @@ const
   FILL_LATENCY: 2;
   HOLD_MAX: 2;
   QUEUE: 4;
-  WAIT_BOUND: 14;
+  WAIT_BOUND: 16;
+  DIRECT_PORT: 2;
 
 type
   port_t: 0..PORTS-1;
@@ -50,6 +51,9 @@ type
   end;
 
   -- The data flags say whether a copy holds the latest released value.
+  -- A parked release waits for the write stage, which writes the dirty copy
+  -- of its segments and leaves the segments that a direct release takes in
+  -- the same cycle for the next one.
   line_state_t: record
     tag: conn_t;
     valid: boolean;
@@ -88,6 +92,10 @@ var
   bank_count: array [bank_t] of queue_count_t;
   fills: array [bank_t] of array [queue_t] of fill_t;
   sram: array [conn_t] of segments_t;
+  stage_valid: boolean;
+  stage_port: port_t;
+  stage_rest: segments_t;
+  stalled: boolean;
 
   -- checker only
   holder: array [conn_t] of port_count_t;
@@ -96,6 +104,13 @@ var
 
 
 -- Helpers
+
+-- Each port's view: ports 0 and 1 see one segment each, and the direct
+-- port sees both.
+function in_view(p: port_t; s: seg_t): boolean;
+begin
+  return p = DIRECT_PORT | p = s;
+end;
 
 function bank_of(c: conn_t): bank_t;
 begin
@@ -175,7 +190,8 @@ begin
   assert c = port[p].requests[0].conn "grant for the wrong connection";
   assert holder[c] = PORTS "two holders of one connection";
   assert admitted_count[c] > 0 & admitted_order[c][0] = p "grant out of admission order";
-  assert forall s: seg_t do line[l].data[s] endforall "grant sees stale data";
+  assert forall s: seg_t do in_view(p, s) -> line[l].data[s] endforall "grant sees stale data";
+  assert forall s: seg_t do line[l].data[s] endforall "stale segment outside the view";
 
   holder[c] := p;
   for w: waiter_t do
@@ -225,24 +241,80 @@ begin
   port[p].parked_mask := mask;
 end;
 
--- Write a parked release to its line and unlock the line
-procedure drain_release(p: port_t);
-var l: line_t; c: conn_t;
+-- Unlock a line whose release is all in the line RAM
+procedure unlock(l: line_t);
 begin
-  l := port[p].parked_line;
-  c := line[l].tag;
-  assert line[l].locked "drain into an unlocked line";
+  assert line[l].locked "unlock of an unlocked line";
+  line[l].locked := false;
+  holder[line[l].tag] := PORTS;
+end;
+
+-- A direct release writes its segments in its own cycle and unlocks the line
+procedure direct_release(mask: mask_t);
+var l: line_t;
+begin
+  l := port[DIRECT_PORT].line;
   for s: seg_t do
-    if has_bit(port[p].parked_mask, s) then
+    if has_bit(mask, s) then
       line[l].data[s] := true;
       line[l].dirty[s] := true;
     end;
   end;
-  line[l].locked := false;
-  holder[c] := PORTS;
-  port[p].parked := false;
-  undefine port[p].parked_line;
-  undefine port[p].parked_mask;
+  unlock(l);
+  port[DIRECT_PORT].holding := false;
+  undefine port[DIRECT_PORT].line;
+  undefine port[DIRECT_PORT].held;
+end;
+
+-- The write stage writes the segments of its parked release that no direct
+-- release takes this cycle, and finishes when none is left
+procedure write_stage(blocked: mask_t);
+var p: port_t; l: line_t;
+begin
+  if stage_valid then
+    p := stage_port;
+    l := port[p].parked_line;
+    assert port[p].parked "write stage without a parked release";
+    for s: seg_t do
+      if stage_rest[s] & !has_bit(blocked, s) then
+        line[l].data[s] := true;
+        line[l].dirty[s] := true;
+        stage_rest[s] := false;
+      end;
+    end;
+    if forall s: seg_t do !stage_rest[s] endforall then
+      unlock(l);
+      port[p].parked := false;
+      undefine port[p].parked_line;
+      undefine port[p].parked_mask;
+      stage_valid := false;
+      undefine stage_port;
+      undefine stage_rest;
+    end;
+  end;
+  stalled := stage_valid;
+end;
+
+-- Take a parked release into the write stage for the next cycle
+procedure start_drain(p: port_t);
+begin
+  assert !stage_valid "drain started over a busy write stage";
+  stage_valid := true;
+  stage_port := p;
+  for s: seg_t do stage_rest[s] := has_bit(port[p].parked_mask, s); end;
+end;
+
+-- The write stage frees up this cycle
+function stage_frees(blocked: mask_t): boolean;
+begin
+  if !stage_valid then return true; end;
+  return forall s: seg_t do !(stage_rest[s] & has_bit(blocked, s)) endforall;
+end;
+
+function direct_mask(): mask_t;
+begin
+  if isundefined(release[DIRECT_PORT]) then return 0; end;
+  return release[DIRECT_PORT];
 end;
 
 procedure run_banks();
@@ -352,6 +424,7 @@ function grantable(p: port_t): boolean;
 var l: line_t;
 begin
   if port[p].holding | port[p].parked | port[p].count = 0 then return false; end;
+  if p = DIRECT_PORT & stalled then return false; end;
   if !port[p].requests[0].admitted then return false; end;
   l := port[p].requests[0].line;
   return line[l].valid & !line[l].locked & line[l].waiters[0] = p;
@@ -400,6 +473,10 @@ begin
   undefine bank_queue;
   undefine fills;
   for b: bank_t do bank_count[b] := 0; end;
+  stage_valid := false;
+  undefine stage_port;
+  undefine stage_rest;
+  stalled := false;
   for c: conn_t do
     for s: seg_t do sram[c][s] := true; end;
     holder[c] := PORTS;
@@ -415,7 +492,8 @@ ruleset choice: 0..CONNS; mask: 0..4 do
   rule "client acts"
     phase < PORTS &
     (choice < CONNS -> port[phase].count < DEPTH & issued < REQUESTS) &
-    (mask < 4 -> port[phase].holding) &
+    (mask < 4 -> port[phase].holding &
+                  forall s: seg_t do has_bit(mask, s) -> in_view(phase, s) endforall) &
     (mask = 4 & port[phase].holding -> port[phase].held < HOLD_MAX)
   ==>
   begin
@@ -429,14 +507,16 @@ ruleset choice: 0..CONNS; mask: 0..4 do
 end;
 
 
--- One clock cycle. The slice writes one parked release a cycle, and any
--- parked one may be chosen.
+-- One clock cycle. When the write stage frees up, any parked release that
+-- is not in it may be taken next.
 
 ruleset drained: port_count_t do
 rule "clock"
   phase = PORTS &
-  (drained < PORTS -> port[drained].parked) &
-  (drained = PORTS -> forall p: port_t do !port[p].parked endforall)
+  (drained < PORTS -> port[drained].parked & stage_frees(direct_mask()) &
+                      !(stage_valid & stage_port = drained)) &
+  (drained = PORTS -> !stage_frees(direct_mask()) |
+                      forall p: port_t do !port[p].parked | (stage_valid & stage_port = p) endforall)
 ==>
 var granted: array [port_t] of boolean; chosen: port_count_t;
 begin
@@ -446,11 +526,16 @@ begin
 
   run_banks();
   if chosen < PORTS then admit(chosen); end;
-  if drained < PORTS then drain_release(drained); end;
+  write_stage(direct_mask());
+  if drained < PORTS then start_drain(drained); end;
 
   for p: port_t do
     if !isundefined(release[p]) then
-      park_release(p, release[p]);
+      if p = DIRECT_PORT then
+        direct_release(release[p]);
+      else
+        park_release(p, release[p]);
+      end;
     elsif port[p].holding then
       port[p].held := port[p].held + 1;
     end;
@@ -506,3 +591,9 @@ invariant "a parked release keeps its line locked"
   forall p: port_t do
     port[p].parked -> line[port[p].parked_line].locked
   endforall;
+
+invariant "the direct port never parks"
+  !port[DIRECT_PORT].parked;
+
+invariant "the write stage holds a parked release"
+  stage_valid -> port[stage_port].parked;
