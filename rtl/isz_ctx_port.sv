@@ -252,10 +252,12 @@ module isz_ctx_port #(
     end
 
     // The write enable is rel_valid alone, to keep the slot match off the enable net of every
-    // macro. A release always matches a slot.
+    // macro. A release always matches a slot. Narrow views stay in macros too, because four
+    // views in flops cost more cells than the whole port.
     isz_ram_1r1w #(
-        .DEPTH(MAX_HELD),
-        .WIDTH(VIEW_W)
+        .DEPTH         (MAX_HELD),
+        .WIDTH         (VIEW_W),
+        .MACRO_MIN_BITS(0)
     ) u_release_ram (
         .clk  (clk),
         .re   (drain_take),
