@@ -22,9 +22,11 @@ module isz_ctx_bank #(
     input  logic                                  fill_valid,
     input  logic          [BANK_W-1:0]            fill_bank,
     input  logic          [ ROW_W-1:0]            fill_row,
-    output logic          [ BANKS-1:0]            fill_select,
-    output isz_pkg::ctx_t [ BANKS-1:0]            fill_data
+    output isz_pkg::ctx_t                         fill_data
 );
+
+  logic          [BANKS-1:0] fill_select;
+  isz_pkg::ctx_t [BANKS-1:0] bank_rdata;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic writeback_here;
@@ -70,8 +72,16 @@ module isz_ctx_bank #(
           .we   (we),
           .addr (addr),
           .wdata(wdata),
-          .rdata(fill_data[b][LSB+:WIDTH])
+          .rdata(bank_rdata[b][LSB+:WIDTH])
       );
+    end
+  end
+
+  // Select the read bank with its one-hot mark
+  always_comb begin
+    fill_data = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      fill_data = fill_data | isz_pkg::ctx_t'(bank_rdata[b] & {isz_pkg::CTX_W{fill_select[b]}});
     end
   end
 

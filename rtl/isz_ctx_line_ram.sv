@@ -2,7 +2,6 @@
 
 module isz_ctx_line_ram #(
     parameter  int LINES  = 16,
-    parameter  int BANKS  = 4,
     parameter isz_pkg::seg_mask_t [isz_pkg::NUM_CTX_PORTS-1:0] VIEWS = '1,
     localparam int PORTS  = isz_pkg::NUM_CTX_PORTS,
     localparam int SEGS   = isz_pkg::NUM_SEGS,
@@ -11,10 +10,9 @@ module isz_ctx_line_ram #(
     input logic clk,
     input logic rst_n,
 
-    input logic                            fill_valid,
-    input logic          [     LINE_W-1:0] fill_line,
-    input logic          [      BANKS-1:0] fill_bank,
-    input isz_pkg::ctx_t [      BANKS-1:0] bank_data,
+    input logic                       fill_valid,
+    input logic          [LINE_W-1:0] fill_line,
+    input isz_pkg::ctx_t              fill_data,
 
     input logic          [ SEGS-1:0]             release_enable,
     input logic          [ SEGS-1:0][LINE_W-1:0] release_line,
@@ -70,7 +68,6 @@ module isz_ctx_line_ram #(
     logic              dirty_re;
     logic              grant_dirty_re;
     logic [LINE_W-1:0] dirty_raddr;
-    logic [ WIDTH-1:0] clean_wdata;
     logic [ WIDTH-1:0] dirty_wdata;
     logic [ WIDTH-1:0] clean_rdata;
     logic [ WIDTH-1:0] dirty_rdata;
@@ -80,12 +77,8 @@ module isz_ctx_line_ram #(
     assign dirty_re       = grant_dirty_re || (writeback_valid && writeback_mask[s]);
     assign dirty_raddr    = grant_dirty_re ? grant_line : writeback_line;
 
-    // Select the fill's bank and the releasing port
+    // Select the releasing port
     always_comb begin
-      clean_wdata = '0;
-      for (int b = 0; b < BANKS; b++) begin
-        clean_wdata = clean_wdata | ({WIDTH{fill_bank[b]}} & bank_data[b][LSB+:WIDTH]);
-      end
       dirty_wdata = '0;
       for (int p = 0; p < PORTS; p++) begin
         if (VIEWS[p][s]) begin
@@ -105,7 +98,7 @@ module isz_ctx_line_ram #(
         .rdata(clean_rdata),
         .we   (fill_valid),
         .waddr(fill_line),
-        .wdata(clean_wdata)
+        .wdata(fill_data[LSB+:WIDTH])
     );
 
     isz_ram_1r1w #(
@@ -152,8 +145,6 @@ module isz_ctx_line_ram #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       grant_valid && fill_valid |-> grant_line != fill_line);
 
-  a_one_fill_bank :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_valid |-> $onehot(fill_bank));
 `endif
 
 endmodule

@@ -72,8 +72,7 @@ module isz_ctx_port #(
     SLOT_WAIT     = 3'd1,
     SLOT_QUEUED   = 3'd2,
     SLOT_HELD     = 3'd3,
-    SLOT_RELEASED = 3'd4,
-    SLOT_DRAINING = 3'd5
+    SLOT_RELEASED = 3'd4
   } slot_state_e;
 
   slot_state_e        [          MAX_HELD-1:0]             slot_state;
@@ -97,6 +96,8 @@ module isz_ctx_port #(
   logic                                                    release_hit;
   slot_t                                                   release_slot;
   slot_t                                                   draining_slot;
+  logic                                                    draining;
+  logic                                                    admit_blocked;
 
   // Allocate the lowest free slot. A slot stays taken until its release is drained into the
   // slice, so acq_ready can stay low for a few cycles after a release.
@@ -130,8 +131,9 @@ module isz_ctx_port #(
       .level  (wait_level)
   );
 
-  assign admit_valid = waiting_valid || accept;
-  assign admit_slot  = waiting_valid ? waiting_slot : free_slot;
+  assign admit_slot    = waiting_valid ? waiting_slot : free_slot;
+  assign admit_blocked = draining && admit_slot == draining_slot;
+  assign admit_valid   = (waiting_valid || accept) && !admit_blocked;
   assign admit_conn  = waiting_valid ? slot_conn[waiting_slot] : acq_conn;
   assign wait_push   = accept && (waiting_valid || !admit_take);
 
@@ -208,16 +210,23 @@ module isz_ctx_port #(
         slot_state[release_slot] <= DIRECT ? SLOT_FREE : SLOT_RELEASED;
         slot_mask[release_slot]  <= rel_mask;
       end
-      if (drain_done) slot_state[draining_slot] <= SLOT_FREE;
-      if (drain_take) slot_state[drain_slot] <= SLOT_DRAINING;
+      if (drain_take) slot_state[drain_slot] <= SLOT_FREE;
     end
   end
 
-  // Keep the slot of a release that is being written until the slice has written all of it,
-  // because its waiter name is still at the head of the line's queue
+  // A drained slot can take a new acquire at once, but the acquire is not admitted until the
+  // slice has written all of the release, because the slot's waiter name is still at the head
+  // of the released line's queue until then
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) draining_slot <= '0;
-    else if (drain_take) draining_slot <= drain_slot;
+    if (!rst_n) begin
+      draining      <= 1'b0;
+      draining_slot <= '0;
+    end else if (drain_take) begin
+      draining      <= 1'b1;
+      draining_slot <= drain_slot;
+    end else if (drain_done) begin
+      draining <= 1'b0;
+    end
   end
 
   // A direct port's release goes to the line RAM in its own cycle, because the slice gives it
@@ -311,13 +320,12 @@ module isz_ctx_port #(
   a_drain_offered :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drain_take |-> drain_valid);
 
-  a_drain_done_of_draining_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      drain_done |-> slot_state[draining_slot] == SLOT_DRAINING);
+  a_drain_done_while_draining :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drain_done |-> draining);
 
   a_one_drain_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      drain_take |-> !(slot_state[draining_slot] == SLOT_DRAINING && !drain_done));
+      drain_take |-> !draining || drain_done);
 
   a_admit_of_waiting_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

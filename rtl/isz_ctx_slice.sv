@@ -12,7 +12,6 @@ module isz_ctx_slice #(
     localparam int LINE_W = $clog2(LINES),
     localparam int EVICTS = 4,
     localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1,
-    localparam int BANKS = CFG.ctx_banks,
     localparam int BANK_W = CFG.ctx_banks > 1 ? $clog2(CFG.ctx_banks) : 1,
     localparam int ROWS = CFG.conns / (CFG.ctx_slices * CFG.ctx_banks),
     localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1
@@ -145,8 +144,7 @@ module isz_ctx_slice #(
   isz_pkg::conn_t                                         fill_conn;
   bank_t                                                  fill_bank;
   row_t                                                   fill_row;
-  logic               [          BANKS-1:0]               fill_select;
-  isz_pkg::ctx_t      [          BANKS-1:0]               fill_data;
+  isz_pkg::ctx_t                                          fill_data;
   logic                                                   fill_write_valid;
   line_t                                                  fill_write_line;
   logic                                                   writeback_write_valid;
@@ -477,15 +475,13 @@ module isz_ctx_slice #(
 
   isz_ctx_line_ram #(
       .LINES(LINES),
-      .BANKS(BANKS),
       .VIEWS(VIEWS)
   ) u_line_ram (
       .clk            (clk),
       .rst_n          (rst_n),
       .fill_valid     (fill_write_valid),
       .fill_line      (fill_write_line),
-      .fill_bank      (fill_select),
-      .bank_data      (fill_data),
+      .fill_data      (fill_data),
       .release_enable (release_enable),
       .release_line   (release_line),
       .release_port   (release_port),
@@ -516,7 +512,6 @@ module isz_ctx_slice #(
       .fill_valid     (fill_go),
       .fill_bank      (fill_bank),
       .fill_row       (fill_row),
-      .fill_select    (fill_select),
       .fill_data      (fill_data)
   );
 
