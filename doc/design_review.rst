@@ -145,9 +145,10 @@ Review of the architecture
      - The context is budgeted at about 1,300 bits, and cache line data is
        held in register-file macros by segment, with only tags and control
        state in flops.
-     - make synth of the context store at 256 connections (68,378 standard
-       cells and 602 macros, over the 60,000 budget). make pnr has not laid
-       out the store
+     - make synth of the context store at 256 connections: 71,107 standard
+       cells and 561 macros with every view whole, over the 60,000 budget,
+       and 57,973 cells and 458 macros with the narrow views of the unit
+       test. make pnr has not laid out the store
    * - 13
      - The TTT entry needs about 192 bits and the ITT entry about 176 bits,
        not the 128 assumed, and the ITT entry lacked its second link.
@@ -354,9 +355,14 @@ sit in register-file macros. The changed plan was reviewed in the same way.
      - A release is done only when its data is in the line macros. Until
        then the line stays locked and cannot be a victim. Fills write the
        clean copy and releases the dirty copy, so a release never waits for
-       a fill, and writes to one line land in order.
-     - dv/unit/ctx_store ``release_meets_fill``, make model (context-store
-       model with parked releases)
+       a fill. The configuration port writes the dirty copy from its bus,
+       and the other ports' releases wait in their own buffers, so six
+       releases a cycle into one slice lose nothing. A line has one release
+       outstanding at most, so writes to it land in order.
+     - dv/unit/ctx_store ``release_meets_fill``, ``burst_release`` (three
+       ports releasing into one slice in each of four cycles running) and
+       ``views_back_to_back``, make model (context-store model with parked
+       releases, a direct port and views)
    * - 2
      - The transmit port requests a connection held by a walk, then the
        connection an ACK just woke. With grants in port order the woken one

@@ -90,97 +90,127 @@ associative write-back cache in front of four single-port SRAM banks
 (``isz_ctx_bank``). Tags, locks, waiter queues, dirty bits and the LRU order
 (``isz_ctx_lru``) are flops. The line data (``isz_ctx_line_ram``) sits in
 register-file macros, one array per segment, in two copies. The clean copy is
-written only by fills and the dirty copy only by releases, so the two never
-compete for a write port. A segment is read from the copy that its dirty bit
-names. Every segment array goes into a macro however small it is, and a
-16-line array uses half of a ``fakeregfile_32x46``. The second copy doubles
-the line macros to 86 a slice but adds no cells, while a single copy would
-need a select of fill and release data in front of each write port and would
-make fills and releases wait for each other.
+written only by fills and the dirty copy only by releases, and a segment is
+read from the copy that its dirty bit names.
+
+The second copy is kept because each copy has one write port. At 2,048
+connections nearly every acquire misses, and each miss needs a fill write and
+later a release write. With one copy a slice managed 0.58 acquires a cycle in
+the unit test's thrash case, below the 0.6 a slice must carry, and with two
+the slices manage 0.69 and 0.71. The copy costs 43 macros a slice and one
+and-or gate a bit on the grant path.
 
 Each client port (``isz_ctx_port``) has four lock slots. An acquire takes a
 free slot, waits in the port's wait queue until its slice admits it, and then
-waits in the port's order queue for its grant. A release is written at once
-into the port's release buffer, a 1R1W RAM of four contexts indexed by slot,
-and the slot stays taken until the slice has copied the release into the line.
-The buffer is needed because a release has no ready. All six ports can
-release into one slice in the same cycle, and a port can release again in
-each of the next cycles, so a shared skid would have to take six contexts a
-cycle.
+waits in the port's order queue for its grant. A direct port's slot is free
+again in the cycle after its release. A buffered release frees its slot when
+the slice reads it from the buffer, and a new acquire in that slot is admitted
+only after the release is written, because the slot also names the waiter at
+the head of the released line's queue.
+
+A release has no ready, and all six ports can release into one slice in the
+same cycle, each port once a cycle. The slice cannot take six releases a
+cycle, so the store gives one port the dirty copy's write ports and buffers
+the others:
+
+* The direct port writes its release into the dirty copy in the cycle it
+  arrives, ahead of every other writer. The store chooses the direct ports at
+  elaboration from ``VIEWS``: the port with the widest view, then any port
+  whose view is disjoint from the views already chosen. With the configuration
+  port's whole-context view, that port is the only one.
+* Every other port writes its release into a buffer of its own, a 1R1W RAM of
+  four packed views indexed by lock slot. The slice copies one buffered
+  release at a time into the dirty copy.
+
+A shared buffer cannot replace the per-port ones. Six releases a cycle of up
+to 1,843 bits each need six write ports somewhere, and a macro gives one. A
+shared skid of two entries loses data as soon as three ports release into one
+slice in two cycles running, and a store that limited how many ports may hold
+locks in a slice to what a skid can take would stall the pipelines.
 
 The parameter ``VIEWS`` of ``isz_ctx_store`` gives each port a segment mask,
-its view. A port's release buffer holds only the segments of its view, the
-bits of ``gnt_ctx`` outside the view are zero, and a release may write only
-segments of the view. By default every port sees the whole context.
+its view. A port's buffer holds only the segments of its view, the bits of
+``gnt_ctx`` outside the view are zero, and a release may write only segments
+of the view. By default every port sees the whole context. The mux of release
+data in front of the dirty copy has an input for port *p* only on the
+segments of its view, so narrower views save cells as well as macros.
 
 Admission
    A slice admits one acquire a cycle, round robin over the ports. A hit
    joins the waiter queue of its line. A miss takes the least recently used
-   line that is unlocked and has no waiters, queues the write-back of its
-   dirty segments and then the fill. When no line qualifies, admission
-   stalls.
+   line that is unlocked and has no waiters, and queues the write-back of its
+   dirty segments and the fill. When the fill queue is empty, the fill reads
+   its bank in the same cycle as the write-back reads the line. When no line
+   qualifies, admission stalls.
 
 Grants
    The head of a line's waiter queue is granted once the line is filled and
-   the previous owner's release has been written. A slice makes one grant a
-   cycle. Its line RAM output carries, segment by segment, the clean copy,
-   the dirty copy or, for a grant straight from a fill, the bank data. A
-   port's ``gnt_ctx`` is the output of the slice that granted it, chosen by
-   a flop set in the grant cycle, so ``gnt_ctx`` is valid only while
-   ``gnt_valid`` is high.
+   the previous owner's release is in the dirty copy. A slice makes one grant
+   a cycle. The grant reads the segments of the port's view, each from the
+   copy its dirty bit names. A port's ``gnt_ctx`` is the output of the slice
+   that granted it, chosen by a flop set in the grant cycle, so ``gnt_ctx``
+   is valid only while ``gnt_valid`` is high.
 
 Releases
-   A slice copies one release a cycle from the port buffers into the dirty
-   copy, round robin over the ports that have one waiting, so each port is
-   served at least every sixth cycle. The owner leaves the waiter queue in
-   the cycle of that write, so until then the line stays locked, no waiter
-   is granted and the line cannot be a victim. The next owner's grant read
-   comes a cycle later and sees the new data. A release that waits for the
-   write port therefore delays only the next owner of its own line. Releases
-   of lines with waiters get no priority over other releases, because under
-   a hot connection that starved the releases of other lines. They need none
-   over fills either, since fills write the other copy.
+   A direct release writes its segments and unlocks its line in the cycle it
+   arrives. A buffered release waits in its port's buffer until the slice's
+   write stage takes it, round robin over the waiting ports. The stage reads
+   the buffer and writes the dirty copy a cycle later. Segments that a direct
+   release writes in that cycle are left for the next, which works because
+   the buffer holds its output until its next read. The other slice does not
+   read that port's buffer in the meantime. While the stage waits, the slice
+   grants nothing to the direct port, so the direct releases stop within a
+   hold time.
 
-At an idle store a hit is granted 2 cycles after the acquire, a clean miss
-after 3 and a miss with a dirty victim after 4.
+   The owner leaves the waiter queue in the cycle its last segment is
+   written. Until that cycle the line stays
+   locked, no waiter is granted and the line cannot be a victim. The next
+   owner's grant read comes a cycle later and sees the new data. A line has
+   at most one release outstanding, so writes to one line land in order.
+   Fills write the other copy and never delay a release.
+
+At an idle store a hit is granted 2 cycles after the acquire and a miss 4
+cycles after it, with or without a dirty victim.
 
 The following table gives what each macro of one slice does in a cycle.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 24 52
+   :widths: 24 28 48
 
    * - Macro port
      - User
      - When two want it in one cycle
    * - Clean copy, write
      - Fill
-     - Only fills write it.
+     - Only fills write it, one a cycle.
    * - Clean copy, read
      - Grant read of clean segments
      - Only grants read it. A line is not granted in the cycle its fill is
        written, because the read would return the old data.
    * - Dirty copy, write
-     - Release from a port buffer
-     - Releases of several ports wait in their buffers and are written one
-       a cycle.
+     - Direct release, buffered release
+     - The direct release takes its segments. The write stage writes the
+       rest of its release and keeps the blocked segments for a later cycle.
    * - Dirty copy, read
      - Grant read of dirty segments, write-back read
-     - When the waiting grants need a segment that the write-back reads, the
-       two take turns cycle by cycle. Otherwise both go ahead.
-   * - Slice grant output
-     - Grant from a fill, grant read
-     - The fill grant goes first and the read grant waits a cycle, because
-       the bank data is there only in that cycle.
+     - When the waiting grants need a dirty segment that the write-back reads,
+       the two take turns cycle by cycle. Otherwise both go ahead.
    * - Bank
      - Write-back, fill, init sweep
      - A fill waits while its bank takes a write-back.
 
-So a fill, a write-back read, a grant read and a release can all use one
-slice's line macros in the same cycle. The fill writes the clean copy, the
-release writes the dirty copy of another line (the line being filled has no
-owner yet), and the grant read and the write-back read share the dirty copy's
-read port only when their segments differ.
+So a fill, a write-back read, a grant read and releases can all use one
+slice's line macros in the same cycle. For example, in one cycle the fill of
+line 3 writes every segment of the clean copy, the write-back of line 7 reads
+its dirty sender segment, a grant of line 5 reads the clean copy of its view
+and its dirty receiver segment, the configuration port writes the dirty
+control segment of line 9, and the write stage writes the dirty receiver
+segment of line 2 and keeps its control segment for the next cycle. None of
+these can touch the same line. The line being filled has no owner, the
+victim being written back has neither an owner nor waiters, the granted line's
+previous release is already written, and each released line is held by its
+releasing port.
 
 After reset each slice writes zeros to line 0 of its dirty copy and then
 writes the output of that line to every bank row, one row a cycle, so the
