@@ -145,9 +145,9 @@ Review of the architecture
      - The context is budgeted at about 1,300 bits, and cache line data is
        held in register-file macros by segment, with only tags and control
        state in flops.
-     - make synth of the context store at 256 connections: 71,107 standard
+     - make synth of the context store at 256 connections: 71,105 standard
        cells and 561 macros with every view whole, over the 60,000 budget,
-       and 57,973 cells and 458 macros with the narrow views of the unit
+       and 58,304 cells and 458 macros with the narrow views of the unit
        test. make pnr has not laid out the store
    * - 13
      - The TTT entry needs about 192 bits and the ITT entry about 176 bits,
