@@ -39,13 +39,14 @@ module isz_loss_judge (
       (ack_offset[PSN_W-1:DWIN_W-1] == '0 && peer.ack_bitmap[ack_offset[DWIN_W-2:0]]);
   // A receipt for a later attempt of the same PSN shows that this attempt was answered
   assign retry_reported = peer.retry_valid && peer.retry_psn == desc.st.psn &&
-      (desc.dyn.resync ? peer.retry_attempt == desc.dyn.attempt :
-                         peer.retry_attempt >= desc.dyn.attempt);
+      peer.retry_attempt >= desc.dyn.attempt;
 
-  // A retry or resync counts only once acknowledged, because the first copy set the received bit
+  // A retry or resync counts only once acknowledged, because the first copy set the received bit.
+  // A resync ignores the receipt, which the NACK that started it has already set.
   always_comb begin
     if (desc.st.req_window) received = req_received;
-    else if (desc.dyn.retry || desc.dyn.resync) received = ack_received || retry_reported;
+    else if (desc.dyn.resync) received = ack_received;
+    else if (desc.dyn.retry) received = ack_received || retry_reported;
     else received = rcv_received;
   end
 

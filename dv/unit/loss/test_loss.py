@@ -577,6 +577,37 @@ async def loss_walk_limit_and_retries(dut):
 
 
 @cocotb.test()
+async def loss_resync_needs_ack(dut):
+    """A resync of the data window is freed only when the peer reports its PSN acknowledged,
+    not by the retry receipt that the NACK before it left behind."""
+    tb = LossHarness(dut, seed=8)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 1, srtt=1000)
+    idxs = tb.send_list(1, [dict(st=dict(psn=3, rsn=3), dyn=dict(send_t1=t1, resync=1, attempt=0)),
+                            dict(st=dict(psn=4, rsn=4), dyn=dict(send_t1=t1, resync=1, attempt=2))])
+    tb.set_ctx(1, peer=dict(rcv_base=5, ack_base=3, retry_valid=1, retry_psn=3, retry_attempt=0))
+    tb.follow_up(1)
+    await tb.settle()
+    cocotb.log.info("receipt for PSN 3 attempt 0: freed %s", tb.desc_freed)
+    assert tb.desc_freed == []
+    assert list_order(tb, tb.get_ctx(1)["snd"]["send_order"]) == idxs
+
+    tb.set_ctx(1, peer=dict(retry_psn=4, retry_attempt=2))
+    tb.follow_up(1)
+    await tb.settle()
+    cocotb.log.info("receipt for PSN 4 attempt 2: freed %s", tb.desc_freed)
+    assert tb.desc_freed == []
+
+    for base in (4, 5):
+        tb.set_ctx(1, peer=dict(ack_base=base))
+        tb.follow_up(1)
+        await tb.settle()
+        cocotb.log.info("acknowledged base %d: freed %s", base, tb.desc_freed)
+        assert tb.desc_freed == idxs[:base - 3]
+
+
+@cocotb.test()
 async def loss_backoff_reset_arm(dut):
     """A follow-up that frees a received packet arms the next one with the base timeout."""
     tb = LossHarness(dut, seed=10)
