@@ -82,7 +82,8 @@ module isz_rx_recv (
   // RNR retry acceptance
   assign retry_ok = hdr.retry && ttt_match && ttt.dyn.state == TTT_NACKED &&
       ttt.dyn.nack_kind == NK_RNR && hdr.attempt == ttt.st.attempt + 1'b1;
-  assign retry_blocked = ordered && ctx.rcv.rnr_blocked && ttt.st.rsn != ctx.rcv.rnr_blocked_rsn;
+  // A cleared block counts as blocked until the held-list walk names the next blocker
+  assign retry_blocked = ordered && (!ctx.rcv.rnr_blocked || ttt.st.rsn != ctx.rcv.rnr_blocked_rsn);
   assign unblock = ordered && ctx.rcv.rnr_blocked && ttt.st.rsn == ctx.rcv.rnr_blocked_rsn;
   assign retry_again = hdr.retry && ttt_match && ttt.dyn.state == TTT_WITH_ULP &&
       hdr.attempt == ttt.st.attempt;
@@ -271,7 +272,7 @@ module isz_rx_recv (
               act.ttt_entry.data.dyn.state  = TTT_CLOSED;
               if (unblock && ttt.dyn.state == TTT_RNR_WAIT) begin
                 act.ctx.rcv.rnr_blocked = 1'b0;
-                act.held_valid          = ctx.rcv.held.valid;
+                act.held_valid          = 1'b1;
               end
             end else if (ttt_match && ttt.dyn.state == TTT_NACKED) begin
               resync_seen                   = 1'b1;
@@ -288,7 +289,7 @@ module isz_rx_recv (
               act.ctx.txn.ttt_count         = ctx.txn.ttt_count - 1'b1;
               if (unblock) begin
                 act.ctx.rcv.rnr_blocked = 1'b0;
-                act.held_valid          = ctx.rcv.held.valid;
+                act.held_valid          = 1'b1;
               end
             end else begin
               duplicate = 1'b1;

@@ -148,7 +148,10 @@ module isz_txn_rnr #(
 
   assign now_low  = now[T1_W-1:0];
   assign now_due  = t1_before_eq(entry.dyn.due, now_low);
-  assign eligible = !ordered || !blocked || entry.st.rsn == blocked_rsn;
+  // On an ordered connection only the blocker is redelivered. A block that was just cleared waits
+  // for the held-list walk to find the next blocker, and a closed entry goes as before.
+  assign eligible = !ordered || (blocked && entry.st.rsn == blocked_rsn) ||
+                    (!blocked && entry.dyn.state == TTT_CLOSED);
   assign single   = txn.target_rnr_q.head == txn.target_rnr_q.tail;
 
   t1_t postponed_due;
