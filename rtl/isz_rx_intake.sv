@@ -44,6 +44,7 @@ module isz_rx_intake #(
 
   beat_state_e                     beat_state;
   beat_t                           first_beat;
+  logic          [           63:0] first_time;
   logic                            beat_take;
   pkt_type_e                       beat_type;
   logic                            header_done;
@@ -116,7 +117,10 @@ module isz_rx_intake #(
   end
 
   always_ff @(posedge clk) begin
-    if (beat_take && beat_state == BEAT_FIRST) first_beat <= rx_tdata;
+    if (beat_take && beat_state == BEAT_FIRST) begin
+      first_beat <= rx_tdata;
+      first_time <= rx_tuser;
+    end
   end
 
   // Register the assembled header
@@ -134,7 +138,8 @@ module isz_rx_intake #(
     if (header_done) begin
       parsed_hdr     <= beat_state == BEAT_SECOND ? first_beat : rx_tdata;
       parsed_ext     <= beat_state == BEAT_SECOND ? hdr_eack_ext_t'(rx_tdata) : '0;
-      parsed_rx_time <= rx_tuser;
+      // Take the receive time from the first beat, as the MAC gives it only there
+      parsed_rx_time <= beat_state == BEAT_SECOND ? first_time : rx_tuser;
     end
   end
 
