@@ -47,8 +47,10 @@ module isz_rx_ack (
   assign req_newer = !cls.req_delta[PSN_W-1] && cls.req_delta != '0;
   assign req_same = cls.req_delta == '0;
 
-  // Take an RTT sample only from a newer echo
-  assign rtt_newer = !t1_before_eq(ack.echo_t1, ctx.snd.rack_t1);
+  // Take an RTT sample only from a newer echo. A zero rack_t1 means no sample
+  // yet, and the first echo is taken whatever its value, because half of all
+  // T1 values lie before zero.
+  assign rtt_newer = ctx.snd.rack_t1 == '0 || !t1_before_eq(ack.echo_t1, ctx.snd.rack_t1);
   assign rtt_sample = cls.rtt_sample[31] ? '0 :
       (cls.rtt_sample[31:24] != '0 ? 24'hff_ffff : cls.rtt_sample[23:0]);
   assign srtt_step = 24'(signed'(cls.srtt_delta) >>> 3);

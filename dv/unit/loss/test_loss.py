@@ -386,9 +386,7 @@ async def loss_rto_and_probe(dut):
     assert tb.counts[E["CNT_STALE_TIMER"]] == 1
 
 
-# Known issue: the fix that takes a zero RACK time as no sample stalled lossless random traffic
-# at the top level, so it was taken out and this case fails until both are solved
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def loss_no_rack_sample(dut):
     """Before the first RTT sample a fire moves only the oldest packet, also when every T1
     lies before zero in serial order."""
