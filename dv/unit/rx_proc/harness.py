@@ -137,8 +137,9 @@ class Harness:
         return int(self.cycle * CYCLE_NS) + 1_000_000
 
     def send(self, beat_words, rx_time=None):
+        # The receive time is given on the first beat only, as the MAC does
         for i, word in enumerate(beat_words):
-            self.beats.append((word, i == len(beat_words) - 1, rx_time))
+            self.beats.append((word, i == len(beat_words) - 1, rx_time if i == 0 else 0))
 
     def idle(self, cycles):
         for _ in range(cycles):
