@@ -814,6 +814,43 @@ async def rnr_fires(dut):
 
 
 @cocotb.test()
+async def rnr_fire_after_cleared_block(dut):
+    """An RNR fire between the clearing of a block and the held-list walk redelivers nothing on
+    an ordered connection, and the blocker the walk then names is redelivered first."""
+    bench = Bench(dut, seed=16)
+    await bench.start()
+    conn = 44
+    activate(bench, conn, ordered=True)
+    rcv = bench.context(conn)["rcv"]
+    rcv["rnr_blocked"], rcv["rnr_blocked_rsn"] = 0, 5
+    now = bench.now() & MASK32
+    idx = build_targets(bench, conn, [
+        {"rsn": 7, "op": OP_PULL, "state": TTT_RNR_WAIT, "due": (now - 10) & MASK32, "delay": 2},
+        {"rsn": 6, "op": OP_PULL, "state": TTT_RNR_WAIT, "due": (now - 5) & MASK32}], 840)
+    first = bench.ttt.get(idx[0])
+    first["work_next"] = idx[1]
+    bench.ttt.put(idx[0], first)
+    bench.context(conn)["txn"]["target_rnr_q"] = {"head": idx[0], "tail": idx[1], "valid": 1}
+    delivered = len(bench.dlv)
+    bench.fire_q.append((conn, TK_RNR))
+    await bench.settle()
+    cocotb.log.info("fire with the block cleared: delivered %s",
+                    [d["rsn"] for d in bench.dlv[delivered:]])
+    assert len(bench.dlv) == delivered
+    assert list_order(bench, bench.context(conn)["txn"]["target_rnr_q"], "work_next") == \
+        [idx[1], idx[0]]
+
+    # The walk names RSN 6, and the next fire redelivers it
+    rcv = bench.context(conn)["rcv"]
+    rcv["rnr_blocked"], rcv["rnr_blocked_rsn"] = 1, 6
+    bench.fire_q.append((conn, TK_RNR))
+    await bench.settle()
+    assert [d["rsn"] for d in bench.dlv[delivered:]] == [6]
+    assert list_order(bench, bench.context(conn)["txn"]["target_rnr_q"], "work_next") == [idx[0]]
+    assert not bench.errors
+
+
+@cocotb.test()
 async def ordered_blocker_with_ulp(dut):
     """A blocker delivered again keeps the block until its answer, so a later RSN that waits for
     redelivery does not reach the ULP ahead of the blocker's next RNR."""
