@@ -750,8 +750,6 @@ async def test_ordered_loss_behind_rnr(dut):
 # Pytest entries, one build of the pair harness for this module
 
 KNOWN_ISSUES = {
-    "test_descriptor_pool_wait": "descriptors and TTT entries stay allocated at idle once the "
-                                 "held ACKs are released",
     "test_slow_ulp_rnr_retry": "no NACK query is sent while the acknowledged base trails the "
                                "received base behind a slow ULP",
 }
