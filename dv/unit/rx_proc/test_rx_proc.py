@@ -224,6 +224,29 @@ async def rx_ack(dut):
 
 
 @cocotb.test()
+async def rx_first_sample_before_zero(dut):
+    """The first ACK gives the RTT sample also when its echo lies before zero in serial order,
+    and an older echo after it gives none."""
+    tb = Harness(dut, seed=6)
+    tb.activate(2)
+    await tb.start()
+
+    rx_time = tb.now() + 4000
+    echo = (1 << 32) - 700
+    tb.ack(2, rx_time=(1 << 32) + 500, rcv_base=1, ack_base=1, echo_t1=echo, residence=200)
+    await tb.settle()
+    snd = tb.get_ctx(2)["snd"]
+    cocotb.log.info("first echo %d: RACK time %d, RTT %d, smoothed %d", echo, snd["rack_t1"],
+                    snd["rack_rtt"], snd["srtt"])
+    assert snd["rack_t1"] == echo and snd["rack_rtt"] == 1000 and snd["srtt"] == 1000
+
+    tb.ack(2, rx_time=rx_time, rcv_base=1, ack_base=1, echo_t1=echo - 100, residence=200)
+    await tb.settle()
+    snd = tb.get_ctx(2)["snd"]
+    assert snd["rack_t1"] == echo and snd["srtt"] == 1000
+
+
+@cocotb.test()
 async def rx_nack(dut):
     """RNR and CIE NACKs queue their ITT entries, stale NACKs are ignored, others go to loss."""
     tb = Harness(dut, seed=6)
