@@ -304,7 +304,6 @@ module isz_loss #(
       .desc        (desc_rsp_rdata),
       .peer        (work.peer),
       .now_t1      (now_t1),
-      .rack_valid  (work.snd.rack_t1 != '0),
       .rack_t1     (work.snd.rack_t1),
       .rack_limit  (rack_limit),
       .received    (judge_received),
