@@ -386,8 +386,8 @@ async def loss_rto_and_probe(dut):
     assert tb.counts[E["CNT_STALE_TIMER"]] == 1
 
 
-# Known issue: the fix that takes a zero RACK time as no sample stalled lossless random traffic
-# at the top level, so it was taken out and this case fails until both are solved
+# Known issue: before the first RTT sample RACK still judges against a zero RACK time. Without
+# the probe timer, a connection that never gets an ACK would otherwise wait out the whole backoff.
 @cocotb.test(expect_fail=True)
 async def loss_no_rack_sample(dut):
     """Before the first RTT sample a fire moves only the oldest packet, also when every T1
@@ -574,6 +574,37 @@ async def loss_walk_limit_and_retries(dut):
     assert ctx["snd"]["retx"]["valid"] == 1 and ctx["snd"]["retx"]["head"] == idxs[0]
     assert tb.desc.get(idxs[0])["dyn"]["order_hold"] == 0
     assert ctx["snd"]["rto_backoff"] == 0
+
+
+@cocotb.test()
+async def loss_resync_needs_ack(dut):
+    """A resync of the data window is freed only when the peer reports its PSN acknowledged,
+    not by the retry receipt that the NACK before it left behind."""
+    tb = LossHarness(dut, seed=8)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 1, srtt=1000)
+    idxs = tb.send_list(1, [dict(st=dict(psn=3, rsn=3), dyn=dict(send_t1=t1, resync=1, attempt=0)),
+                            dict(st=dict(psn=4, rsn=4), dyn=dict(send_t1=t1, resync=1, attempt=2))])
+    tb.set_ctx(1, peer=dict(rcv_base=5, ack_base=3, retry_valid=1, retry_psn=3, retry_attempt=0))
+    tb.follow_up(1)
+    await tb.settle()
+    cocotb.log.info("receipt for PSN 3 attempt 0: freed %s", tb.desc_freed)
+    assert tb.desc_freed == []
+    assert list_order(tb, tb.get_ctx(1)["snd"]["send_order"]) == idxs
+
+    tb.set_ctx(1, peer=dict(retry_psn=4, retry_attempt=2))
+    tb.follow_up(1)
+    await tb.settle()
+    cocotb.log.info("receipt for PSN 4 attempt 2: freed %s", tb.desc_freed)
+    assert tb.desc_freed == []
+
+    for base in (4, 5):
+        tb.set_ctx(1, peer=dict(ack_base=base))
+        tb.follow_up(1)
+        await tb.settle()
+        cocotb.log.info("acknowledged base %d: freed %s", base, tb.desc_freed)
+        assert tb.desc_freed == idxs[:base - 3]
 
 
 @cocotb.test()
