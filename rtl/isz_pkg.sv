@@ -288,7 +288,7 @@ package isz_pkg;
   typedef logic [NUM_SEGS-1:0] seg_mask_t;
 
   // Receive port view
-  localparam seg_mask_t VIEW_RX = '1;
+  localparam seg_mask_t VIEW_RX = seg_mask_t'(1 << SEG_CTL | 1 << SEG_SND | 1 << SEG_PEER | 1 << SEG_RWIN | 1 << SEG_RCV | 1 << SEG_TXN | 1 << SEG_CC);
 
   // Transmit port view
   localparam seg_mask_t VIEW_TX = '1;

@@ -5,7 +5,7 @@
 module isz_rx_ack (
     input  isz_rx_pkg::rx_evt_t evt,
     input  isz_rx_pkg::rx_cls_t cls,
-    input  isz_pkg::ctx_t       ctx,
+    input  isz_rx_pkg::rx_view_t ctx,
     input  isz_pkg::time_t      now,
     input  isz_pkg::itt_t       itt,
     output isz_rx_pkg::rx_act_t act

@@ -24,11 +24,11 @@ module isz_rx_proc #(
     output isz_pkg::conn_t                                   acq_conn,
     input  logic                                             gnt_valid,
     input  isz_pkg::conn_t                                   gnt_conn,
-    input  isz_pkg::ctx_t                                    gnt_ctx,
+    input  isz_rx_pkg::rx_view_t                             gnt_ctx,
     output logic                                             rel_valid,
     output isz_pkg::conn_t                                   rel_conn,
     output isz_pkg::seg_mask_t                               rel_mask,
-    output isz_pkg::ctx_t                                    rel_ctx,
+    output isz_rx_pkg::rx_view_t                             rel_ctx,
     // Deliveries and completions
     output logic                                             rxd_valid,
     output dlv_t                                             rxd,
@@ -184,7 +184,7 @@ module isz_rx_proc #(
   // verilator lint_on UNUSEDSIGNAL
 
   // Grant slots, filled in acquire order
-  ctx_t                 slot_ctx    [SLOTS];
+  rx_view_t             slot_ctx    [SLOTS];
   conn_t                slot_conn   [SLOTS];
   logic     [SLOTS-1:0] slot_full;
   slot_t                grant_ptr;
@@ -220,7 +220,7 @@ module isz_rx_proc #(
   // Place the packet in its window and start the pool reads
   // Stage A reads only the window fields and the header fields it checks
   // verilator lint_off UNUSEDSIGNAL
-  ctx_t      a_ctx;
+  rx_view_t  a_ctx;
   hdr_data_t a_hdr;
   hdr_ack_t  a_ack;
   // verilator lint_on UNUSEDSIGNAL
@@ -489,7 +489,7 @@ module isz_rx_proc #(
   );
 
   // Decide the event
-  ctx_t    c_ctx;
+  rx_view_t c_ctx;
   rx_act_t recv_act;
   rx_act_t ack_act;
   rx_act_t c_act;
@@ -662,7 +662,7 @@ module isz_rx_proc #(
   assign ttt_free_idx = d_act.ttt_free_idx;
 
   // Advance the receive windows on release
-  ctx_t release_ctx;
+  rx_view_t release_ctx;
   psn_t rcv_base;
   psn_t ack_base;
   psn_t req_base;

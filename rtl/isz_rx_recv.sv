@@ -5,7 +5,7 @@
 module isz_rx_recv (
     input  isz_rx_pkg::rx_evt_t                     evt,
     input  isz_rx_pkg::rx_cls_t                     cls,
-    input  isz_pkg::ctx_t                           ctx,
+    input  isz_rx_pkg::rx_view_t                    ctx,
     input  isz_pkg::time_t                          now,
     input  isz_pkg::params_t                        params,
     input  isz_pkg::pidx_t                          map_idx,

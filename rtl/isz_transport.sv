@@ -605,6 +605,12 @@ module isz_transport #(
   );
 
   // Receive processor
+  isz_rx_pkg::rx_view_t rx_gnt_view;
+  isz_rx_pkg::rx_view_t rx_rel_view;
+
+  assign rx_gnt_view      = isz_rx_pkg::rx_view_pack(gnt_ctx[PORT_RX]);
+  assign rel_ctx[PORT_RX] = isz_rx_pkg::rx_view_expand(rx_rel_view);
+
   isz_rx_proc #(
       .CFG  (CFG),
       .dlv_t(dlv_t),
@@ -626,11 +632,11 @@ module isz_transport #(
       .acq_conn       (acq_conn[PORT_RX]),
       .gnt_valid      (gnt_valid[PORT_RX]),
       .gnt_conn       (gnt_conn[PORT_RX]),
-      .gnt_ctx        (gnt_ctx[PORT_RX]),
+      .gnt_ctx        (rx_gnt_view),
       .rel_valid      (rel_valid[PORT_RX]),
       .rel_conn       (rel_conn[PORT_RX]),
       .rel_mask       (rel_mask[PORT_RX]),
-      .rel_ctx        (rel_ctx[PORT_RX]),
+      .rel_ctx        (rx_rel_view),
       .rxd_valid      (rxd_valid),
       .rxd            (rxd),
       .rxd_credit     (rxd_credit),
