@@ -3,12 +3,14 @@
 module isz_rx_intake #(
     parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
     parameter int DEPTH = 8,
-    parameter int ACQUIRED = 4
+    parameter int ACQUIRED = 4,
+    localparam int EVENT_W = $clog2(DEPTH + ACQUIRED)
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         init_done,
     input  isz_pkg::time_t               now,
+    // Intake reads only the two timeouts
     // verilator lint_off UNUSEDSIGNAL
     input  isz_pkg::params_t             params,
     // verilator lint_on UNUSEDSIGNAL
@@ -24,9 +26,18 @@ module isz_rx_intake #(
     input  logic                         acq_ready,
     output isz_pkg::conn_t               acq_conn,
     input  logic                         acq_allow,
+    // Acquired events in order, with the fields that place them
     output logic                         evt_valid,
     input  logic                         evt_ready,
+    output logic                 [EVENT_W-1:0] evt_slot,
+    output isz_rx_pkg::rx_key_t          evt_key,
+    // Event reads, one cycle after the enable
+    input  logic                         evt_re,
+    input  logic                 [EVENT_W-1:0] evt_read_slot,
     output isz_rx_pkg::rx_evt_t          evt,
+    // Events finished with
+    input  logic                         done_valid,
+    input  logic                 [EVENT_W-1:0] done_slot,
     output isz_pkg::cnt_evt_t            cnt
 );
 
@@ -35,6 +46,21 @@ module isz_rx_intake #(
 
   localparam int LEVEL_W = $clog2(DEPTH + 1);
   localparam int ACQUIRED_W = $clog2(ACQUIRED + 1);
+  localparam int EVENTS = DEPTH + ACQUIRED;
+
+  typedef logic [EVENT_W-1:0] event_t;
+
+  // Queued header: its place in the event RAM, the fields stage A reads and the output slots
+  typedef struct packed {
+    event_t   slot;
+    rx_key_t  key;
+    rx_need_t need;
+  } waiting_t;
+
+  typedef struct packed {
+    event_t  slot;
+    rx_key_t key;
+  } acquired_t;
 
   typedef enum logic [1:0] {
     BEAT_FIRST  = 2'd0,
@@ -55,7 +81,7 @@ module isz_rx_intake #(
   hdr_eack_ext_t                   parsed_ext;
   time_t                           parsed_rx_time;
 
-  // Intake reads only the fields that need no context
+  // The packet types share one beat, and each view reads only its own fields
   // verilator lint_off UNUSEDSIGNAL
   hdr_data_t                       data_view;
   hdr_ack_t                        ack_view;
@@ -67,11 +93,15 @@ module isz_rx_intake #(
   logic                            parsed_good;
   logic                            admit;
   rx_evt_t                         admitted;
+  rx_key_t                         admitted_key;
+  waiting_t                        admitted_waiting;
+  acquired_t                       acquired;
+  acquired_t                       acquired_head;
 
   logic                            waiting_ready;
   logic          [    LEVEL_W-1:0] waiting_level;
   logic                            head_valid;
-  rx_evt_t                         head;
+  waiting_t                        head;
   logic                            head_credit;
   logic                            head_room;
   logic                            head_drop;
@@ -202,15 +232,84 @@ module isz_rx_intake #(
     admitted.need         = need;
   end
 
-  isz_fifo #(
-      .T    (rx_evt_t),
-      .DEPTH(DEPTH)
+  always_comb begin
+    admitted_key             = '0;
+    admitted_key.ptype       = data_view.ptype;
+    admitted_key.conn        = conn_t'(dst_conn);
+    admitted_key.retry       = data_view.retry;
+    admitted_key.psn         = data_view.psn;
+    admitted_key.req_window  = data_view.req_window;
+    admitted_key.code        = data_view.code;
+    admitted_key.nack_kind   = data_view.nack_kind;
+    admitted_key.itt_idx     = data_view.itt_idx;
+    admitted_key.rcv_base    = ack_view.rcv_base;
+    admitted_key.ack_base    = ack_view.ack_base;
+    admitted_key.req_base    = ack_view.req_base;
+    admitted_key.residence   = ack_view.residence;
+    admitted_key.rtt_partial = admitted.rtt_partial;
+    admitted_key.delay_ns    = admitted.delay_ns;
+  end
+
+  // Take the lowest free event place
+  logic   [EVENTS-1:0] event_busy;
+  event_t              event_free;
+  logic                event_any_free;
+
+  always_comb begin
+    event_free     = '0;
+    event_any_free = 1'b0;
+    for (int i = EVENTS - 1; i >= 0; i--) begin
+      if (!event_busy[i]) begin
+        event_free     = event_t'(i);
+        event_any_free = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_busy <= '0;
+    end else begin
+      if (admit) event_busy[event_free] <= 1'b1;
+      if (head_drop) event_busy[head.slot] <= 1'b0;
+      if (done_valid) event_busy[done_slot] <= 1'b0;
+    end
+  end
+
+  // Keep each event once, for stage C
+  logic [$bits(rx_evt_t)-1:0] evt_word;
+
+  isz_ram_1r1w #(
+      .DEPTH         (EVENTS),
+      .WIDTH         ($bits(rx_evt_t)),
+      .MACRO_MIN_BITS(1024)
+  ) u_events (
+      .clk  (clk),
+      .re   (evt_re),
+      .raddr(evt_read_slot),
+      .rdata(evt_word),
+      .we   (admit),
+      .waddr(event_free),
+      .wdata(admitted)
+  );
+
+  assign evt = rx_evt_t'(evt_word);
+
+  // Queue the place, placing fields and needs of each waiting header
+  assign admitted_waiting.slot = event_free;
+  assign admitted_waiting.key  = admitted_key;
+  assign admitted_waiting.need = admitted.need;
+
+  isz_fifo_ram #(
+      .T             (waiting_t),
+      .DEPTH         (DEPTH),
+      .MACRO_MIN_BITS(1024)
   ) u_waiting (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(admit),
       .s_ready(waiting_ready),
-      .s_data (admitted),
+      .s_data (admitted_waiting),
       .m_valid(head_valid),
       .m_ready(head_drop || acquire),
       .m_data (head),
@@ -223,7 +322,7 @@ module isz_rx_intake #(
   assign head_room     = (head.need & ~room) == '0;
   assign head_drop     = head_valid && !head_credit;
   assign acq_valid     = head_valid && head_room && acq_allow && acquired_ready;
-  assign acq_conn      = head.conn;
+  assign acq_conn      = head.key.conn;
   assign acquire       = acq_valid && acq_ready;
 
   assign reserve_valid = acquire;
@@ -237,20 +336,27 @@ module isz_rx_intake #(
   end
 
   // Hold acquired headers for their grants
-  isz_fifo #(
-      .T    (rx_evt_t),
-      .DEPTH(ACQUIRED)
+  assign acquired.slot = head.slot;
+  assign acquired.key  = head.key;
+
+  isz_fifo_ram #(
+      .T             (acquired_t),
+      .DEPTH         (ACQUIRED),
+      .MACRO_MIN_BITS(1024)
   ) u_acquired (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(acquire),
       .s_ready(acquired_ready),
-      .s_data (head),
+      .s_data (acquired),
       .m_valid(evt_valid),
       .m_ready(evt_ready),
-      .m_data (evt),
+      .m_data (acquired_head),
       .level  (acquired_level)
   );
+
+  assign evt_slot = acquired_head.slot;
+  assign evt_key  = acquired_head.key;
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random
@@ -274,6 +380,13 @@ module isz_rx_intake #(
 
   a_acquire_credit :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) acq_valid |-> head_credit);
+
+  a_event_place_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) admit |-> event_any_free);
+
+  a_event_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      done_valid |-> event_busy[done_slot] && !(head_drop && head.slot == done_slot));
 
   a_parsed_once :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(header_done && header_bad));

@@ -70,6 +70,33 @@ package isz_rx_pkg;
     rx_need_t      need;
   } rx_evt_t;
 
+  // Header fields that place a packet in its window
+  typedef struct packed {
+    pkt_type_e             ptype;
+    conn_t                 conn;
+    logic                  retry;
+    psn_t                  psn;
+    logic                  req_window;
+    code_t                 code;
+    nack_kind_e            nack_kind;
+    logic [WIRE_IDX_W-1:0] itt_idx;
+    psn_t                  rcv_base;
+    psn_t                  ack_base;
+    psn_t                  req_base;
+    logic [31:0]           residence;
+    t1_t                   rtt_partial;
+    logic [31:0]           delay_ns;
+  } rx_key_t;
+
+  // Context fields that place a packet in its window
+  typedef struct packed {
+    ctx_rwin_t   rwin;
+    psn_t        peer_rcv_base;
+    psn_t        peer_ack_base;
+    psn_t        peer_req_base;
+    logic [23:0] srtt;
+  } rx_place_t;
+
   // Window position and context arithmetic of one event
   typedef struct packed {
     logic        req_window;

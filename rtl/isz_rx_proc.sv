@@ -104,8 +104,13 @@ module isz_rx_proc #(
   localparam int SLOTS = 8;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int PENDING = 8;
+  localparam int EVENT_W = $clog2(PENDING + SLOTS);
   localparam int OUT_DEPTH = SLOTS + 2;
   localparam int OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
+  // Queues in RAM take every value of their pointers, because the read address is checked from
+  // the first cycle. The reservations keep them at OUT_DEPTH or below.
+  localparam int OUT_RAM_DEPTH = 16;
+  localparam int OUT_RAM_LEVEL_W = $clog2(OUT_RAM_DEPTH + 1);
   localparam int RESERVE_W = $clog2(CREDITS + 1) + 1;
   localparam int CONN_BITS = $clog2(CFG.conns);
   localparam int DATA_MAP_DEPTH = CFG.conns * DATA_WIN;
@@ -114,6 +119,7 @@ module isz_rx_proc #(
   localparam int REQ_MAP_W = $clog2(REQ_MAP_DEPTH);
 
   typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [EVENT_W-1:0] event_t;
   typedef logic [RESERVE_W-1:0] reserve_t;
 
   assign rx_init_done = 1'b1;
@@ -125,7 +131,13 @@ module isz_rx_proc #(
   logic     acq_allow;
   logic     evt_valid;
   logic     evt_ready;
-  rx_evt_t  evt;
+  event_t   evt_slot;
+  rx_key_t  a_key;
+  logic     c_evt_re;
+  event_t   c_evt_slot;
+  rx_evt_t  c_evt;
+  logic     evt_done;
+  event_t   evt_done_slot;
   cnt_evt_t intake_cnt;
 
   isz_rx_intake #(
@@ -152,43 +164,55 @@ module isz_rx_proc #(
       .acq_allow    (acq_allow),
       .evt_valid    (evt_valid),
       .evt_ready    (evt_ready),
-      .evt          (evt),
+      .evt_slot     (evt_slot),
+      .evt_key      (a_key),
+      .evt_re       (c_evt_re),
+      .evt_read_slot(c_evt_slot),
+      .evt          (c_evt),
+      .done_valid   (evt_done),
+      .done_slot    (evt_done_slot),
       .cnt          (intake_cnt)
   );
 
   // Pipeline registers
+  logic                 a_valid;
   logic                 a_go;
   logic                 b_valid;
   logic                 b_go;
-  rx_evt_t              b_evt;
+  pkt_type_e            b_ptype;
+  logic                 b_retry;
   rx_cls_t              b_cls;
   slot_t                b_slot;
+  event_t               b_event;
   logic                 b_map_read;
   logic                 b_map_first;
   pidx_t                b_map_idx;
+  logic      [    23:0] b_srtt;
   logic                 b_room;
   logic                 c_valid;
   logic                 c_go;
-  rx_evt_t              c_evt;
   rx_cls_t              c_cls;
   slot_t                c_slot;
+  event_t               c_event;
   pidx_t                c_map_idx;
   logic                 d_valid;
   logic                 d_done;
   logic                 d_first;
   conn_t                d_conn;
   rx_need_t             d_need;
-  // The allocation was taken in stage C
+  // Stage D reads the writes and the view from d_act until the release, and the outputs and map
+  // write from d_first_act in its first cycle only. The TTT allocation was taken in stage C.
   // verilator lint_off UNUSEDSIGNAL
   rx_act_t              d_act;
+  rx_act_t              d_first_act;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Grant slots, filled in acquire order
-  rx_view_t             slot_ctx    [SLOTS];
-  conn_t                slot_conn   [SLOTS];
+  // Grant slots, filled in acquire order. Each granted view is written once to the slot RAMs
+  // and read from them by stage A and stage C.
   logic     [SLOTS-1:0] slot_full;
   slot_t                grant_ptr;
   slot_t                a_slot;
+  slot_t                a_slot_next;
   logic     [ SLOT_W:0] slots_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -203,29 +227,73 @@ module isz_rx_proc #(
         grant_ptr            <= grant_ptr + 1'b1;
       end
       if (c_go) slot_full[c_slot] <= 1'b0;
-      if (a_go) a_slot <= a_slot + 1'b1;
+      a_slot     <= a_slot_next;
       slots_busy <= slots_busy + (SLOT_W + 1)'(acq_valid && acq_ready) - (SLOT_W + 1)'(c_go);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (gnt_valid) begin
-      slot_ctx[grant_ptr]  <= gnt_ctx;
-      slot_conn[grant_ptr] <= gnt_conn;
-    end
+  assign acq_allow   = slots_busy < (SLOT_W + 1)'(SLOTS);
+  assign a_slot_next = a_go ? a_slot + 1'b1 : a_slot;
+
+  rx_place_t                    gnt_place;
+  rx_place_t                    a_place;
+  rx_place_t                    place_bypass;
+  logic                         place_hit;
+  logic [$bits(rx_place_t)-1:0] place_word;
+  logic [ $bits(rx_view_t)-1:0] c_view_word;
+
+  assign gnt_place.rwin          = gnt_ctx.rwin;
+  assign gnt_place.peer_rcv_base = gnt_ctx.peer.rcv_base;
+  assign gnt_place.peer_ack_base = gnt_ctx.peer.ack_base;
+  assign gnt_place.peer_req_base = gnt_ctx.peer.req_base;
+  assign gnt_place.srtt          = gnt_ctx.snd.srtt;
+
+  // Read the placing fields of the next slot of stage A on every cycle
+  isz_ram_1r1w #(
+      .DEPTH         (SLOTS),
+      .WIDTH         ($bits(rx_place_t)),
+      .MACRO_MIN_BITS(1024)
+  ) u_slot_places (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(a_slot_next),
+      .rdata(place_word),
+      .we   (gnt_valid),
+      .waddr(grant_ptr),
+      .wdata(gnt_place)
+  );
+
+  // Pass a grant to the next slot of stage A, because the RAM returns the old word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) place_hit <= 1'b0;
+    else place_hit <= gnt_valid && grant_ptr == a_slot_next;
   end
 
-  assign acq_allow = slots_busy < (SLOT_W + 1)'(SLOTS);
+  always_ff @(posedge clk) begin
+    if (gnt_valid) place_bypass <= gnt_place;
+  end
+
+  assign a_place = place_hit ? place_bypass : rx_place_t'(place_word);
+
+  isz_ram_1r1w #(
+      .DEPTH         (SLOTS),
+      .WIDTH         ($bits(rx_view_t)),
+      .MACRO_MIN_BITS(1024)
+  ) u_slot_views (
+      .clk  (clk),
+      .re   (b_go),
+      .raddr(b_slot),
+      .rdata(c_view_word),
+      .we   (gnt_valid),
+      .waddr(grant_ptr),
+      .wdata(gnt_ctx)
+  );
+
+  assign a_valid   = evt_valid && slot_full[a_slot];
+  assign evt_ready = a_go;
 
   // Place the packet in its window and start the pool reads
-  // Stage A reads only the window fields and the header fields it checks
-  // verilator lint_off UNUSEDSIGNAL
-  rx_view_t  a_ctx;
-  hdr_data_t a_hdr;
-  hdr_ack_t  a_ack;
-  // verilator lint_on UNUSEDSIGNAL
   rx_cls_t   a_cls;
-  logic      a_valid;
   logic      a_map_read;
   logic      a_itt_issue;
   psn_t      ack_offset;
@@ -234,54 +302,50 @@ module isz_rx_proc #(
   logic      d_itt_busy;
   logic      d_ttt_busy;
 
-  assign a_ctx = slot_ctx[a_slot];
-  assign a_hdr = hdr_data_t'(evt.hdr);
-  assign a_ack = hdr_ack_t'(evt.hdr);
-  assign a_valid = evt_valid && slot_full[a_slot];
-
-  assign ack_offset = a_hdr.psn - a_ctx.rwin.ack_base;
-  assign rcv_offset = a_hdr.psn - a_ctx.rwin.rcv_base;
-  assign req_offset = a_hdr.psn - a_ctx.rwin.req_base;
+  assign ack_offset = a_key.psn - a_place.rwin.ack_base;
+  assign rcv_offset = a_key.psn - a_place.rwin.rcv_base;
+  assign req_offset = a_key.psn - a_place.rwin.req_base;
 
   always_comb begin
     a_cls = '0;
-    a_cls.req_window = evt.ptype == PT_PULL_REQ || (evt.ptype == PT_RESYNC && a_hdr.req_window);
+    a_cls.req_window = a_key.ptype == PT_PULL_REQ || (a_key.ptype == PT_RESYNC && a_key.req_window);
     // A resync names the type of the packet it closes in its code
-    a_cls.pull_resync = evt.ptype == PT_RESYNC && !a_hdr.req_window &&
-        a_hdr.code == code_t'(PT_PULL_DATA);
+    a_cls.pull_resync = a_key.ptype == PT_RESYNC && !a_key.req_window &&
+        a_key.code == code_t'(PT_PULL_DATA);
     if (a_cls.req_window) begin
       a_cls.below = req_offset[PSN_W-1];
       a_cls.over = !a_cls.below && req_offset[PSN_W-1:RWIN_W-1] != '0;
-      a_cls.received = !a_cls.below && !a_cls.over && a_ctx.rwin.req_bitmap[req_offset[RWIN_W-2:0]];
+      a_cls.received = !a_cls.below && !a_cls.over &&
+          a_place.rwin.req_bitmap[req_offset[RWIN_W-2:0]];
       a_cls.in_order = req_offset == '0;
       a_cls.rcv_offset = 7'(req_offset[RWIN_W-2:0]);
     end else begin
       a_cls.below = ack_offset[PSN_W-1];
       a_cls.over = !a_cls.below && ack_offset[PSN_W-1:DWIN_W-1] != '0;
       a_cls.received   = !a_cls.below && !a_cls.over &&
-          (rcv_offset[PSN_W-1] || a_ctx.rwin.rcv_bitmap[rcv_offset[DWIN_W-2:0]]);
-      a_cls.acked = !a_cls.below && !a_cls.over && a_ctx.rwin.ack_bitmap[ack_offset[DWIN_W-2:0]];
+          (rcv_offset[PSN_W-1] || a_place.rwin.rcv_bitmap[rcv_offset[DWIN_W-2:0]]);
+      a_cls.acked = !a_cls.below && !a_cls.over &&
+          a_place.rwin.ack_bitmap[ack_offset[DWIN_W-2:0]];
       a_cls.in_order = rcv_offset == '0;
       a_cls.rcv_offset = rcv_offset[DWIN_W-2:0];
       a_cls.ack_offset = ack_offset[DWIN_W-2:0];
     end
-    a_cls.itt_read = evt.ptype == PT_PULL_DATA || a_cls.pull_resync ||
-        (evt.ptype == PT_NACK && (a_hdr.nack_kind == NK_RNR || a_hdr.nack_kind == NK_CIE));
-    a_cls.itt_in_range = 32'(a_hdr.itt_idx) < POOL_DEPTH;
-    a_cls.rcv_delta = a_ack.rcv_base - a_ctx.peer.rcv_base;
-    a_cls.ack_delta = a_ack.ack_base - a_ctx.peer.ack_base;
-    a_cls.req_delta = a_ack.req_base - a_ctx.peer.req_base;
-    a_cls.rtt_sample = evt.rtt_partial - a_ack.residence;
-    a_cls.rnr_deadline = now + time_t'(evt.delay_ns);
+    a_cls.itt_read = a_key.ptype == PT_PULL_DATA || a_cls.pull_resync ||
+        (a_key.ptype == PT_NACK && (a_key.nack_kind == NK_RNR || a_key.nack_kind == NK_CIE));
+    a_cls.itt_in_range = 32'(a_key.itt_idx) < POOL_DEPTH;
+    a_cls.rcv_delta = a_key.rcv_base - a_place.peer_rcv_base;
+    a_cls.ack_delta = a_key.ack_base - a_place.peer_ack_base;
+    a_cls.req_delta = a_key.req_base - a_place.peer_req_base;
+    a_cls.rtt_sample = a_key.rtt_partial - a_key.residence;
+    a_cls.rnr_deadline = now + time_t'(a_key.delay_ns);
   end
 
-  assign a_map_read = evt.ptype == PT_PUSH || evt.ptype == PT_PULL_REQ ||
-      (evt.ptype == PT_RESYNC && !a_cls.pull_resync);
+  assign a_map_read = a_key.ptype == PT_PUSH || a_key.ptype == PT_PULL_REQ ||
+      (a_key.ptype == PT_RESYNC && !a_cls.pull_resync);
   // Move on a registered room in stage B, so the read's valid never waits on a pool ready
   // through the stages behind it
   assign a_itt_issue = a_valid && b_room && a_cls.itt_read && a_cls.itt_in_range;
   assign a_go = a_valid && b_room && (!(a_cls.itt_read && a_cls.itt_in_range) || itt_req_ready);
-  assign evt_ready = a_go;
 
   // PSN map, one RAM per window
   logic  [DATA_MAP_W-1:0] data_map_raddr;
@@ -293,12 +357,13 @@ module isz_rx_proc #(
   logic                   data_map_write;
   logic                   req_map_write;
 
-  assign data_map_raddr = DATA_MAP_W'({evt.conn[CONN_BITS-1:0], a_hdr.psn[DWIN_W-2:0]});
-  assign req_map_raddr  = REQ_MAP_W'({evt.conn[CONN_BITS-1:0], a_hdr.psn[RWIN_W-2:0]});
-  assign data_map_waddr = DATA_MAP_W'({d_conn[CONN_BITS-1:0], d_act.map_psn[DWIN_W-2:0]});
-  assign req_map_waddr  = REQ_MAP_W'({d_conn[CONN_BITS-1:0], d_act.map_psn[RWIN_W-2:0]});
-  assign data_map_write = d_valid && d_first && d_act.map_write && !d_act.map_req_window;
-  assign req_map_write  = d_valid && d_first && d_act.map_write && d_act.map_req_window;
+  assign data_map_raddr = DATA_MAP_W'({a_key.conn[CONN_BITS-1:0], a_key.psn[DWIN_W-2:0]});
+  assign req_map_raddr  = REQ_MAP_W'({a_key.conn[CONN_BITS-1:0], a_key.psn[RWIN_W-2:0]});
+  assign data_map_waddr = DATA_MAP_W'({d_conn[CONN_BITS-1:0], d_first_act.map_psn[DWIN_W-2:0]});
+  assign req_map_waddr  = REQ_MAP_W'({d_conn[CONN_BITS-1:0], d_first_act.map_psn[RWIN_W-2:0]});
+  assign data_map_write = d_valid && d_first && d_first_act.map_write &&
+      !d_first_act.map_req_window;
+  assign req_map_write  = d_valid && d_first && d_first_act.map_write && d_first_act.map_req_window;
 
   isz_ram_1r1w #(
       .DEPTH(DATA_MAP_DEPTH),
@@ -310,7 +375,7 @@ module isz_rx_proc #(
       .rdata(data_map_rdata),
       .we   (data_map_write),
       .waddr(data_map_waddr),
-      .wdata(d_act.map_idx)
+      .wdata(d_first_act.map_idx)
   );
 
   isz_ram_1r1w #(
@@ -323,20 +388,23 @@ module isz_rx_proc #(
       .rdata(req_map_rdata),
       .we   (req_map_write),
       .waddr(req_map_waddr),
-      .wdata(d_act.map_idx)
+      .wdata(d_first_act.map_idx)
   );
 
   // Stage B keeps a spare place, filled only when its head stalls
-  logic    b_load;
-  logic    b_spare_valid;
-  logic    b_spare_next;
-  logic    b_spare_first;
-  rx_evt_t b_spare_evt;
-  rx_cls_t b_spare_cls;
-  slot_t   b_spare_slot;
-  logic    b_spare_map_read;
-  pidx_t   b_spare_map_idx;
-  pidx_t   b_spare_map_current;
+  logic        b_load;
+  logic        b_spare_valid;
+  logic        b_spare_next;
+  logic        b_spare_first;
+  pkt_type_e   b_spare_ptype;
+  logic        b_spare_retry;
+  rx_cls_t     b_spare_cls;
+  slot_t       b_spare_slot;
+  event_t      b_spare_event;
+  logic        b_spare_map_read;
+  logic [23:0] b_spare_srtt;
+  pidx_t       b_spare_map_idx;
+  pidx_t       b_spare_map_current;
 
   assign b_load = !b_valid || b_go;
   assign b_spare_map_current = b_spare_first ?
@@ -366,52 +434,55 @@ module isz_rx_proc #(
 
   always_ff @(posedge clk) begin
     if (b_load && b_spare_valid) begin
-      b_evt      <= b_spare_evt;
+      b_ptype    <= b_spare_ptype;
+      b_retry    <= b_spare_retry;
       b_cls      <= b_spare_cls;
       b_slot     <= b_spare_slot;
+      b_event    <= b_spare_event;
       b_map_read <= b_spare_map_read;
+      b_srtt     <= b_spare_srtt;
     end else if (b_load && a_go) begin
-      b_evt      <= evt;
+      b_ptype    <= a_key.ptype;
+      b_retry    <= a_key.retry;
       b_cls      <= a_cls;
       b_slot     <= a_slot;
+      b_event    <= evt_slot;
       b_map_read <= a_map_read;
+      b_srtt     <= a_place.srtt;
     end
     if (!b_load && a_go) begin
-      b_spare_evt      <= evt;
+      b_spare_ptype    <= a_key.ptype;
+      b_spare_retry    <= a_key.retry;
       b_spare_cls      <= a_cls;
       b_spare_slot     <= a_slot;
+      b_spare_event    <= evt_slot;
       b_spare_map_read <= a_map_read;
+      b_spare_srtt     <= a_place.srtt;
     end
     if (b_spare_first) b_spare_map_idx <= b_spare_map_current;
   end
 
   // Follow the PSN map to the TTT entry
   pidx_t            b_map_current;
-  // verilator lint_off UNUSEDSIGNAL
-  hdr_data_t        b_hdr;
-  // verilator lint_on UNUSEDSIGNAL
   logic             b_ttt_need;
   logic             b_ttt_issue;
   logic             c_free;
   rx_cls_t          b_cls_out;
   logic      [23:0] b_sample;
-  logic      [23:0] b_srtt;
 
   assign b_map_current = b_map_first ? (b_cls.req_window ? req_map_rdata : data_map_rdata) :
       b_map_idx;
-  assign b_hdr = hdr_data_t'(b_evt.hdr);
 
   always_ff @(posedge clk) begin
     if (b_load && b_spare_valid) b_map_idx <= b_spare_map_current;
     else if (b_map_first) b_map_idx <= b_map_current;
   end
   assign b_ttt_need = b_map_read && b_cls.received && 32'(b_map_current) < POOL_DEPTH &&
-      ((b_evt.ptype == PT_PUSH && b_hdr.retry) ||
-       (b_evt.ptype == PT_RESYNC && !b_cls.pull_resync && (b_cls.req_window || !b_cls.acked)));
+      ((b_ptype == PT_PUSH && b_retry) ||
+       (b_ptype == PT_RESYNC && !b_cls.pull_resync && (b_cls.req_window || !b_cls.acked)));
   assign b_ttt_issue = b_valid && !c_valid && b_ttt_need && !d_ttt_busy;
   assign b_go = b_valid && c_free && (!b_ttt_need || (b_ttt_issue && ttt_req_ready));
 
-  assign b_srtt = slot_ctx[b_slot].snd.srtt;
   assign b_sample = b_cls.rtt_sample[31] ? '0 :
       (b_cls.rtt_sample[31:24] != '0 ? 24'hff_ffff : b_cls.rtt_sample[23:0]);
 
@@ -429,12 +500,18 @@ module isz_rx_proc #(
 
   always_ff @(posedge clk) begin
     if (b_go) begin
-      c_evt     <= b_evt;
       c_cls     <= b_cls_out;
       c_slot    <= b_slot;
+      c_event   <= b_event;
       c_map_idx <= b_map_current;
     end
   end
+
+  // Read the event and its view for stage C, and give the event place back as it leaves
+  assign c_evt_re      = b_go;
+  assign c_evt_slot    = b_event;
+  assign evt_done      = c_go;
+  assign evt_done_slot = c_event;
 
   // Pool responses in request order
   logic       itt_rsp_ready;
@@ -458,9 +535,10 @@ module isz_rx_proc #(
   assign itt_rsp_held   = itt_rsp_queued || itt_rsp_valid;
   assign itt_rsp        = itt_rsp_queued ? itt_rsp_queue_data : itt_rsp_rdata;
 
-  isz_fifo #(
-      .T    (itt_t),
-      .DEPTH(4)
+  isz_fifo_ram #(
+      .T             (itt_t),
+      .DEPTH         (4),
+      .MACRO_MIN_BITS(1024)
   ) u_itt_rsp (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -473,9 +551,10 @@ module isz_rx_proc #(
       .level  (itt_rsp_level)
   );
 
-  isz_fifo #(
-      .T    (ttt_t),
-      .DEPTH(4)
+  isz_fifo_ram #(
+      .T             (ttt_t),
+      .DEPTH         (4),
+      .MACRO_MIN_BITS(1024)
   ) u_ttt_rsp (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -495,12 +574,12 @@ module isz_rx_proc #(
   rx_act_t c_act;
   logic    c_is_ack;
 
-  assign c_ctx      = slot_ctx[c_slot];
+  assign c_ctx      = rx_view_t'(c_view_word);
   assign c_itt_need = c_cls.itt_read && c_cls.itt_in_range;
   assign c_ttt_need = c_cls.ttt_read;
   assign c_is_ack   = c_evt.ptype == PT_BACK || c_evt.ptype == PT_EACK || c_evt.ptype == PT_NACK;
 
-  isz_rx_recv u_recv (
+  assign recv_act = isz_rx_recv::decide(
       .evt            (c_evt),
       .cls            (c_cls),
       .ctx            (c_ctx),
@@ -512,20 +591,42 @@ module isz_rx_proc #(
       .ttt_alloc_valid(ttt_alloc_valid),
       .ttt_alloc_idx  (ttt_alloc_idx),
       .ttt_level      (ttt_level),
-      .atag           (ttt_alloc_tag),
-      .act            (recv_act)
+      .atag           (ttt_alloc_tag)
   );
 
-  isz_rx_ack u_ack (
+  assign ack_act = isz_rx_ack::decide(
       .evt(c_evt),
       .cls(c_cls),
       .ctx(c_ctx),
       .now(now),
-      .itt(itt_rsp),
-      .act(ack_act)
+      .itt(itt_rsp)
   );
 
-  assign c_act = c_is_ack ? ack_act : recv_act;
+  // Take each field from the decision that can change it. The ACK decision leaves the data
+  // fields at zero and the other decision leaves the peer, sender and rate fields as granted,
+  // so only the fields both can change need a select.
+  always_comb begin
+    c_act              = recv_act;
+    c_act.ctx.peer     = ack_act.ctx.peer;
+    c_act.ctx.snd      = ack_act.ctx.snd;
+    c_act.ctx.cc       = ack_act.ctx.cc;
+    c_act.itt_link     = ack_act.itt_link;
+    c_act.rue_valid    = ack_act.rue_valid;
+    c_act.sample       = ack_act.sample;
+    c_act.fu_note      = ack_act.fu_note;
+    if (c_is_ack) begin
+      c_act.ctx.txn      = ack_act.ctx.txn;
+      c_act.mask         = ack_act.mask;
+      c_act.itt_entry    = ack_act.itt_entry;
+      c_act.fu_valid     = ack_act.fu_valid;
+      c_act.wake_valid   = ack_act.wake_valid;
+      c_act.wake_ack     = ack_act.wake_ack;
+      c_act.arm_valid    = ack_act.arm_valid;
+      c_act.arm_kind     = ack_act.arm_kind;
+      c_act.arm_deadline = ack_act.arm_deadline;
+      c_act.cnt          = ack_act.cnt;
+    end
+  end
   assign c_go  = c_valid && (!d_valid || d_done) && (!c_itt_need || itt_rsp_held) &&
       (!c_ttt_need || ttt_rsp_held);
   assign c_free = !c_valid || c_go;
@@ -551,6 +652,10 @@ module isz_rx_proc #(
     end
   end
 
+  // Load the first-cycle fields on every clock, because stage D reads them only in the cycle
+  // after C moves on
+  always_ff @(posedge clk) d_first_act <= c_act;
+
   // Write the pools, post the results and release
   localparam int TTT_WRITES = TTT_LINKS + 1;
   localparam int ITT_WRITES = 2;
@@ -562,6 +667,7 @@ module isz_rx_proc #(
   logic                        free_done;
   logic       [TTT_WRITES-1:0] ttt_pending;
   logic       [ITT_WRITES-1:0] itt_pending;
+  // The valid bit of the picked write is not read again
   // verilator lint_off UNUSEDSIGNAL
   ttt_write_t                  ttt_next;
   itt_write_t                  itt_next;
@@ -648,7 +754,7 @@ module isz_rx_proc #(
   // Read the ITT on one port and write it on another, so pull data moves once per cycle
   assign itt_req_valid = a_itt_issue;
   assign itt_req_write = 1'b0;
-  assign itt_req_idx   = pidx_t'(a_hdr.itt_idx);
+  assign itt_req_idx   = pidx_t'(a_key.itt_idx);
   assign itt_req_mask  = '0;
   assign itt_req_wdata = '0;
 
@@ -719,30 +825,30 @@ module isz_rx_proc #(
 
   always_comb begin
     rxd         = '0;
-    rxd.conn    = d_act.dlv.conn;
-    rxd.op      = d_act.dlv.op;
-    rxd.rsn     = d_act.dlv.rsn;
-    rxd.psn     = d_act.dlv.psn;
-    rxd.length  = d_act.dlv.length;
-    rxd.handle  = d_act.dlv.handle;
-    rxd.ttt_idx = d_act.dlv.ttt_idx;
-    rxd.atag    = d_act.dlv.atag;
-    rxd.retry   = d_act.dlv.retry;
+    rxd.conn    = d_first_act.dlv.conn;
+    rxd.op      = d_first_act.dlv.op;
+    rxd.rsn     = d_first_act.dlv.rsn;
+    rxd.psn     = d_first_act.dlv.psn;
+    rxd.length  = d_first_act.dlv.length;
+    rxd.handle  = d_first_act.dlv.handle;
+    rxd.ttt_idx = d_first_act.dlv.ttt_idx;
+    rxd.atag    = d_first_act.dlv.atag;
+    rxd.retry   = d_first_act.dlv.retry;
     rxc         = '0;
-    rxc.conn    = d_act.cpl.conn;
-    rxc.op      = d_act.cpl.op;
-    rxc.tag     = d_act.cpl.tag;
-    rxc.rsn     = d_act.cpl.rsn;
-    rxc.status  = d_act.cpl.status;
-    rxc.code    = d_act.cpl.code;
-    rxc.length  = d_act.cpl.length;
+    rxc.conn    = d_first_act.cpl.conn;
+    rxc.op      = d_first_act.cpl.op;
+    rxc.tag     = d_first_act.cpl.tag;
+    rxc.rsn     = d_first_act.cpl.rsn;
+    rxc.status  = d_first_act.cpl.status;
+    rxc.code    = d_first_act.cpl.code;
+    rxc.length  = d_first_act.cpl.length;
   end
 
-  assign rxd_valid  = d_out && d_act.dlv_valid;
-  assign rxc_valid  = d_out && d_act.cpl_valid;
-  assign cnt        = intake_cnt | (d_out ? d_act.cnt : '0);
-  assign errq_valid = d_out && d_act.errq_valid;
-  assign errq       = d_act.errq;
+  assign rxd_valid  = d_out && d_first_act.dlv_valid;
+  assign rxc_valid  = d_out && d_first_act.cpl_valid;
+  assign cnt        = intake_cnt | (d_out ? d_first_act.cnt : '0);
+  assign errq_valid = d_out && d_first_act.errq_valid;
+  assign errq       = d_first_act.errq;
 
   // Output FIFOs
   fu_evt_t                                 fu_in;
@@ -767,35 +873,35 @@ module isz_rx_proc #(
   logic                  [OUT_LEVEL_W-1:0] fu_level;
   logic                                    fu_merge;
   logic                                    fu_push;
-  logic                  [OUT_LEVEL_W-1:0] rue_level;
+  logic                  [OUT_RAM_LEVEL_W-1:0] rue_level;
   logic                  [OUT_LEVEL_W-1:0] wake_level;
-  logic                  [OUT_LEVEL_W-1:0] arm_level;
-  logic                  [OUT_LEVEL_W-1:0] reclaim_level;
+  logic                  [OUT_RAM_LEVEL_W-1:0] arm_level;
+  logic                  [OUT_RAM_LEVEL_W-1:0] reclaim_level;
 
   always_comb begin
     fu_in.conn       = d_conn;
-    fu_in.note       = d_act.fu_note;
+    fu_in.note       = d_first_act.fu_note;
 
     rue_in           = '0;
     rue_in.conn      = d_conn;
     rue_in.gen       = d_act.ctx.ctl.gen;
-    rue_in.kind      = d_act.sample.kind;
+    rue_in.kind      = d_first_act.sample.kind;
     rue_in.state     = d_act.ctx.cc.state;
-    rue_in.acked     = d_act.sample.acked;
-    rue_in.t1        = d_act.sample.t1;
-    rue_in.rx_time   = d_act.sample.rx_time;
-    rue_in.residence = d_act.sample.residence;
+    rue_in.acked     = d_first_act.sample.acked;
+    rue_in.t1        = d_first_act.sample.t1;
+    rue_in.rx_time   = d_first_act.sample.rx_time;
+    rue_in.residence = d_first_act.sample.residence;
 
     wake_in.conn     = d_conn;
-    wake_in.ack      = d_act.wake_ack;
+    wake_in.ack      = d_first_act.wake_ack;
 
-    arm_in.id        = {d_conn, d_act.arm_kind};
+    arm_in.id        = {d_conn, d_first_act.arm_kind};
     arm_in.cancel    = 1'b0;
-    arm_in.deadline  = d_act.arm_deadline;
+    arm_in.deadline  = d_first_act.arm_deadline;
 
     reclaim_in.id       = {d_conn, TK_RECLAIM};
     reclaim_in.cancel   = 1'b0;
-    reclaim_in.deadline = d_act.reclaim_deadline;
+    reclaim_in.deadline = d_first_act.reclaim_deadline;
   end
 
   isz_fifo #(
@@ -804,7 +910,7 @@ module isz_rx_proc #(
   ) u_held_out (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(d_out && d_act.held_valid),
+      .s_valid(d_out && d_first_act.held_valid),
       .s_ready(held_push_ready),
       .s_data (d_conn),
       .m_valid(held_valid),
@@ -836,13 +942,14 @@ module isz_rx_proc #(
   assign fu_conn = fu_out.conn;
   assign fu_note = fu_out.note;
 
-  isz_fifo #(
-      .T    (isz_rue_pkg::rue_evt_t),
-      .DEPTH(OUT_DEPTH)
+  isz_fifo_ram #(
+      .T             (isz_rue_pkg::rue_evt_t),
+      .DEPTH         (OUT_RAM_DEPTH),
+      .MACRO_MIN_BITS(1024)
   ) u_rue_out (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(d_out && d_act.rue_valid),
+      .s_valid(d_out && d_first_act.rue_valid),
       .s_ready(rue_push_ready),
       .s_data (rue_in),
       .m_valid(rue_valid),
@@ -857,7 +964,7 @@ module isz_rx_proc #(
   ) u_wake_out (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(d_out && d_act.wake_valid),
+      .s_valid(d_out && d_first_act.wake_valid),
       .s_ready(wake_push_ready),
       .s_data (wake_in),
       .m_valid(wake_valid),
@@ -866,13 +973,14 @@ module isz_rx_proc #(
       .level  (wake_level)
   );
 
-  isz_fifo #(
-      .T    (arm_t),
-      .DEPTH(OUT_DEPTH)
+  isz_fifo_ram #(
+      .T             (arm_t),
+      .DEPTH         (OUT_RAM_DEPTH),
+      .MACRO_MIN_BITS(512)
   ) u_arm_out (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(d_out && d_act.arm_valid),
+      .s_valid(d_out && d_first_act.arm_valid),
       .s_ready(arm_push_ready),
       .s_data (arm_in),
       .m_valid(ack_arm_valid),
@@ -882,13 +990,14 @@ module isz_rx_proc #(
   );
 
   // Reclaim timers have their own queue, because one packet can arm both timers
-  isz_fifo #(
-      .T    (arm_t),
-      .DEPTH(OUT_DEPTH)
+  isz_fifo_ram #(
+      .T             (arm_t),
+      .DEPTH         (OUT_RAM_DEPTH),
+      .MACRO_MIN_BITS(512)
   ) u_reclaim_out (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(d_out && d_act.reclaim_arm),
+      .s_valid(d_out && d_first_act.reclaim_arm),
       .s_ready(reclaim_push_ready),
       .s_data (reclaim_in),
       .m_valid(reclaim_arm_valid),
@@ -966,7 +1075,7 @@ module isz_rx_proc #(
 
   // Leave the reserved places, and one more, to the events that cannot skip. The spare place
   // keeps the room of a waiting intake head from falling.
-  assign fu_push = d_out && d_act.fu_valid &&
+  assign fu_push = d_out && d_first_act.fu_valid &&
       (d_need.fu || fu_merge || reserve_t'(fu_level) + reserved_fu + 1'b1 < reserve_t'(OUT_DEPTH));
 
 `ifndef SYNTHESIS
@@ -985,9 +1094,18 @@ module isz_rx_proc #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       gnt_valid |-> !slot_full[grant_ptr]);
 
+  // Record the connection of each grant
+  conn_t slot_conn[SLOTS];
+
+  always_ff @(posedge clk) if (gnt_valid) slot_conn[grant_ptr] <= gnt_conn;
+
   a_grant_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      a_valid |-> slot_conn[a_slot] == evt.conn);
+      a_valid |-> slot_conn[a_slot] == a_key.conn);
+
+  a_view_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      c_valid |-> slot_conn[c_slot] == c_evt.conn);
 
   a_slots_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -995,22 +1113,26 @@ module isz_rx_proc #(
 
   a_release_reserved :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      d_out |-> (!d_act.held_valid || held_push_ready) &&
-                (!(d_act.fu_valid && d_need.fu) || fu_push_ready) &&
-                (!d_act.rue_valid || rue_push_ready) && (!d_act.wake_valid || wake_push_ready) &&
-                (!d_act.arm_valid || arm_push_ready) &&
-                (!d_act.reclaim_arm || reclaim_push_ready));
+      d_out |-> (!d_first_act.held_valid || held_push_ready) &&
+                (!(d_first_act.fu_valid && d_need.fu) || fu_push_ready) &&
+                (!d_first_act.rue_valid || rue_push_ready) &&
+                (!d_first_act.wake_valid || wake_push_ready) &&
+                (!d_first_act.arm_valid || arm_push_ready) &&
+                (!d_first_act.reclaim_arm || reclaim_push_ready));
 
   a_delivery_reserved :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      d_out |-> (!d_act.dlv_valid || d_need.dlv) && (!d_act.cpl_valid || d_need.cpl) &&
-                (!d_act.held_valid || d_need.held) &&
-                (!d_act.rue_valid || d_need.rue) && (!d_act.wake_valid || d_need.wake) &&
-                (!d_act.arm_valid || d_need.arm) && (!d_act.reclaim_arm || d_need.reclaim));
+      d_out |-> (!d_first_act.dlv_valid || d_need.dlv) &&
+                (!d_first_act.cpl_valid || d_need.cpl) &&
+                (!d_first_act.held_valid || d_need.held) &&
+                (!d_first_act.rue_valid || d_need.rue) &&
+                (!d_first_act.wake_valid || d_need.wake) &&
+                (!d_first_act.arm_valid || d_need.arm) &&
+                (!d_first_act.reclaim_arm || d_need.reclaim));
 
   c_follow_up_skipped :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      d_out && d_act.fu_valid && !fu_push);
+      d_out && d_first_act.fu_valid && !fu_push);
 
   a_credits_positive :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -1019,6 +1141,15 @@ module isz_rx_proc #(
   a_response_room :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (!itt_rsp_valid || itt_rsp_ready) && (!ttt_rsp_valid || ttt_rsp_ready));
+
+  a_decision_merged :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      c_valid |-> c_act == (c_is_ack ? ack_act : recv_act));
+
+  a_ram_queues_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      32'(rue_level) <= OUT_DEPTH && 32'(arm_level) <= OUT_DEPTH &&
+      32'(reclaim_level) <= OUT_DEPTH);
 
   a_responses_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
