@@ -450,6 +450,108 @@ Teardown and reclaim walk (``isz_txn``)
    walk cancels the four timers, clears the lists and flags in SND, RCV and
    TXN, and sets IDLE after a teardown or ERROR after a reclaim.
 
+Receive processor
+-----------------
+
+``isz_rx_proc`` takes one header a cycle through an intake and four stages.
+The intake assembles the header and computes what needs no context: the
+deadlines, the RTT partial, the RNR delay in ns and the output slots the
+packet may fill. It writes the whole event once into one of 16 places of the
+event RAM, where it stays until it leaves stage C or is dropped for lack of
+ULP credit. The waiting and acquired queues carry only the place, the
+header fields that place the packet in its window (``rx_key_t``) and the
+output slots.
+
+Grants arrive in acquire order and fill eight grant slots in turn. Each
+grant is written to two RAMs, one with the fields that place the packet
+(``rx_place_t``: RWIN, the three peer bases and ``srtt``) and one with the
+whole view. Every segment is read, so the receive view (``rx_view_t``) is
+the whole context. No other copy of a granted view is kept until stage C has
+decided, and stage D then holds the changed view until the release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - A
+     - Places the PSN in its window, subtracts the peer bases and the
+       residence, adds the RNR delay to the time, reads the PSN map and,
+       for pull data, pull resyncs and RNR or CIE NACKs, the ITT entry
+   * - B
+     - Follows the PSN map and reads the TTT entry for a push retry or a
+       resync of a received PSN. A spare place takes the event from stage A
+       when B stalls, so stage A moves on a registered room.
+   * - C
+     - Decides with the whole event and view, in ``isz_rx_recv::decide``
+       for data, pull requests, resyncs and NACK queries, and in
+       ``isz_rx_ack::decide`` for ACKs and NACKs
+   * - D
+     - Writes the pools and the PSN map, pushes the outputs in its first
+       cycle, advances the windows and releases once every pool write has
+       been accepted
+
+Stage A reads the placing fields of its next slot on every cycle, and a
+grant written to that slot in the same cycle is passed around the RAM. The
+event RAM and the view RAM are read as stage B hands over, and their
+outputs are the registers of stage C, which hold their word while C stalls.
+Stage D keeps the writes and the view until the release. The outputs and the
+map write are used only in its first cycle, so their register loads on every
+clock.
+
+The two decisions are functions, so synthesis trims what the other stage
+reads of them. Each field of the result is taken from the decision that can
+change it, and only the TXN segment, the ITT write, the wake, the ACK timer
+arm, the mask and the counters are selected by packet type. An assertion
+compares the result with the plain select in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 34 20
+
+   * - RAM
+     - Size
+     - Contents
+     - Read by
+   * - waiting and acquired queues
+     - 8 x 248, 8 x 240
+     - Place, placing fields and output slots
+     - intake, stage A
+   * - events
+     - 16 x 791
+     - Whole event
+     - stage C
+   * - slot places
+     - 8 x 456
+     - RWIN, peer bases, ``srtt``
+     - stage A
+   * - slot views
+     - 8 x 1,843
+     - Receive view
+     - stage C
+   * - data and request maps
+     - conns x 128 x 13, conns x 32 x 13
+     - TTT index of each PSN in the window
+     - stage A
+   * - ITT and TTT responses
+     - 4 x 258, 4 x 379
+     - Pool responses in request order
+     - stage C
+   * - rate events, ACK and reclaim arms
+     - 16 x 261, 16 x 78, 16 x 78
+     - Output queues
+     - the ports
+   * - follow-up notes
+     - 16 x 74
+     - Order-wait notes of the follow-up queue
+     - the port
+
+The output queues in RAM have 16 places so that every pointer value is an
+address, and the reservations keep them at ten entries. The follow-up queue
+keeps the connection and note flag of each entry in flops, because a
+follow-up merges into a waiting one of the same connection.
+
 Timer wheel
 -----------
 
