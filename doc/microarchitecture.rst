@@ -500,11 +500,13 @@ Stage D keeps the writes and the view until the release. The outputs and the
 map write are used only in its first cycle, so their register loads on every
 clock.
 
-The two decisions are functions, so synthesis trims what the other stage
-reads of them. Each field of the result is taken from the decision that can
-change it, and only the TXN segment, the ITT write, the wake, the ACK timer
-arm, the mask and the counters are selected by packet type. An assertion
-compares the result with the plain select in simulation.
+The two decisions are functions in the packages ``isz_rx_recv`` and
+``isz_rx_ack`` rather than modules, so synthesis keeps only the result
+fields that are used. Each field of the result is taken from the decision
+that can change it. Only the TXN segment, the ITT write, the follow-up,
+wake and ACK timer requests, the mask and the counters are selected by
+packet type. In simulation, an assertion compares the result with a plain
+select of the two.
 
 .. list-table::
    :header-rows: 1
