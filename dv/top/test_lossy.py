@@ -922,12 +922,7 @@ async def test_ack_base_jump(dut):
 # Pytest entries
 
 # Known issues: these fail on the design as it stands
-KNOWN_ISSUES = {
-    "test_lossy_random_heavy": "with 8 % loss two TTT entries of instance a stay allocated "
-                               "at idle, 121,464 cycles after the traffic ended",
-    "test_lossy_random": "an ordered connection redelivers an RNR'd pull (rsn 5) while an "
-                         "earlier RNR'd pull (rsn 3) still waits",
-}
+KNOWN_ISSUES = {}
 
 
 def known(name):
