@@ -164,9 +164,8 @@ def check_single_success(env, txns, deliveries=None):
 # Corner cases
 
 
-# PSNs start at zero at set-up and no register moves them, so the 24-bit wrap would take
-# 2^24 packets on one connection. That is far past a simulation run here, so the losses are
-# placed at the edges of the data window instead.
+# Lose first copies at the edges of a full data window. The same losses across the 24-bit
+# wrap, with initial PSNs staged at set-up, are in test_hazard.py (test_psn_wrap_edge_loss).
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
