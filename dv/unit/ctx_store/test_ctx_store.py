@@ -23,6 +23,7 @@ CONN_W = 11
 SLICES = 2
 CACHE_LINES = 16
 LATENCY_BOUND = 400
+WATCHDOG_CYCLES = 4 * LATENCY_BOUND
 PROGRESS_EVERY = 2000
 
 
@@ -152,8 +153,18 @@ class Bench:
                 if gnt_valid >> p & 1:
                     self.check_grant(p, (gnt_conn >> (CONN_W * p)) & ((1 << CONN_W) - 1))
         self.drive_releases()
+        taken = sum(self.accepted)
         self.drive_acquires(ready)
         self.track_busy()
+        self.check_progress(gnt_valid or sum(self.accepted) != taken)
+
+    def check_progress(self, moved):
+        """Fail when acquires wait or are offered and nothing is granted or taken for long."""
+        if moved or not any(c.offer is not None or c.waiting for c in self.clients):
+            self.last_progress = self.cycle
+        stalled = self.cycle - getattr(self, "last_progress", self.cycle)
+        assert stalled <= WATCHDOG_CYCLES, (
+            f"watchdog: no grant and no acquire taken for {stalled} cycles at cycle {self.cycle}")
 
     def check_grant(self, port, conn):
         client = self.clients[port]
