@@ -168,13 +168,14 @@ module isz_rx_intake #(
         need.reclaim = 1'b1;
       end
       PT_NACK: begin
-        need.fu   = data_view.nack_kind == NK_ORDER_WAIT;
+        need.fu   = 1'b1;
         need.rue  = 1'b1;
         need.arm  = 1'b1;
         need.wake = 1'b1;
       end
       PT_NACK_QUERY: need.wake = 1'b1;
       PT_BACK, PT_EACK: begin
+        need.fu   = 1'b1;
         need.rue  = 1'b1;
         need.wake = 1'b1;
       end

@@ -813,11 +813,9 @@ module isz_rx_proc #(
       .level  (held_level)
   );
 
-  // Merge follow-ups of one connection, because one walk serves all the ACKs before it. Skip an
-  // ACK's follow-up the queue cannot take, so a slow walk never holds up the stream. The
-  // retransmit timer is armed while packets are in flight, and its walk frees what this one
-  // would have. Pull data, resyncs and order-wait NACKs reserve their place, because a
-  // completion or an order-wait note may have no other walk to carry it.
+  // Merge follow-ups of one connection, because one walk serves all the ACKs before it. ACKs and
+  // NACKs reserve their place like the others and wait at intake, because a skipped walk leaves
+  // the frees and completions to the retransmit timer, which can be far off or cancelled.
   isz_rx_fu_queue #(
       .DEPTH(OUT_DEPTH)
   ) u_fu_out (
@@ -964,10 +962,7 @@ module isz_rx_proc #(
     room.reclaim = reserve_t'(reclaim_level) + reserved_reclaim < reserve_t'(OUT_DEPTH);
   end
 
-  // Leave the reserved places, and one more, to the events that cannot skip. The spare place
-  // keeps the room of a waiting intake head from falling.
-  assign fu_push = d_out && d_act.fu_valid &&
-      (d_need.fu || fu_merge || reserve_t'(fu_level) + reserved_fu + 1'b1 < reserve_t'(OUT_DEPTH));
+  assign fu_push = d_out && d_act.fu_valid;
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random
@@ -996,7 +991,7 @@ module isz_rx_proc #(
   a_release_reserved :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       d_out |-> (!d_act.held_valid || held_push_ready) &&
-                (!(d_act.fu_valid && d_need.fu) || fu_push_ready) &&
+                (!d_act.fu_valid || fu_push_ready) &&
                 (!d_act.rue_valid || rue_push_ready) && (!d_act.wake_valid || wake_push_ready) &&
                 (!d_act.arm_valid || arm_push_ready) &&
                 (!d_act.reclaim_arm || reclaim_push_ready));
@@ -1004,13 +999,12 @@ module isz_rx_proc #(
   a_delivery_reserved :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       d_out |-> (!d_act.dlv_valid || d_need.dlv) && (!d_act.cpl_valid || d_need.cpl) &&
-                (!d_act.held_valid || d_need.held) &&
+                (!d_act.held_valid || d_need.held) && (!d_act.fu_valid || d_need.fu) &&
                 (!d_act.rue_valid || d_need.rue) && (!d_act.wake_valid || d_need.wake) &&
                 (!d_act.arm_valid || d_need.arm) && (!d_act.reclaim_arm || d_need.reclaim));
 
-  c_follow_up_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      d_out && d_act.fu_valid && !fu_push);
+  c_follow_up_merged :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_push && fu_merge);
 
   a_credits_positive :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
