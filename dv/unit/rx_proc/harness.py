@@ -75,6 +75,7 @@ class Harness:
         self.dlv = []
         self.cpl = []
         self.out = {"held": [], "fu": [], "rue": [], "wake": [], "arm": []}
+        self.stopped = set()
         self.errq = []
         self.counts = [0] * 16
         self.parsed = []
@@ -235,7 +236,7 @@ class Harness:
                 self.credits[name].remove(due[0])
             getattr(dut, name + "_credit").value = int(pulse)
         for name in self.out:
-            getattr(dut, name + "_ready").value = int(self.chance())
+            getattr(dut, name + "_ready").value = int(self.chance() and name not in self.stopped)
 
     def sample(self):
         dut = self.dut

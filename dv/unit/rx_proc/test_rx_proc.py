@@ -5,6 +5,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -615,6 +616,32 @@ async def rx_pull_data_rate(dut):
     assert best <= window + 1, f"peak rate {window} packets in {best} cycles"
 
 
+@cocotb.test(skip=RATE_CONNS == 0)
+async def rx_ack_follow_ups(dut):
+    """ACKs to more connections than the follow-up queue holds, while loss recovery takes
+    none, each still get a follow-up once it takes them again."""
+    conns = RATE_CONNS
+    tb = Harness(dut, seed=14, conns=conns)
+    for conn in range(conns):
+        tb.activate(conn)
+    await tb.start()
+    tb.stopped.add("fu")
+    for rounds in range(2):
+        for conn in range(conns):
+            tb.ack(conn, rcv_base=rounds + 1, ack_base=rounds + 1, req_base=0, echo_t1=conn)
+    for _ in range(400):
+        await RisingEdge(dut.clk)
+    cocotb.log.info("%d ACKs offered, %d follow-ups waiting", 2 * conns, int(dut.fu_valid.value))
+    tb.stopped.clear()
+    await tb.settle()
+    followed = sorted({conn for conn, _ in tb.out["fu"]})
+    cocotb.log.info("%d follow-ups for %d connections", len(tb.out["fu"]), len(followed))
+    assert tb.count("CNT_RX_PACKETS") == 2 * conns
+    assert followed == list(range(conns)), f"follow-ups only for {followed}"
+    for conn in range(conns):
+        assert tb.get_ctx(conn)["peer"]["ack_base"] == 2
+
+
 def test_rx_proc():
     sources = runner.read_filelist("isz_rx_proc.f") + [str(HERE / "tb_rx_proc.sv")]
     runner.run("tb_rx_proc", "test_rx_proc", sources, "rx_loss/rx_proc", test_dir=HERE)
@@ -624,4 +651,11 @@ def test_rx_proc_rate():
     sources = runner.read_filelist("isz_rx_proc.f") + [str(HERE / "tb_rx_proc.sv")]
     runner.run("tb_rx_proc", "test_rx_proc", sources, "rx_loss/rx_proc_rate", test_dir=HERE,
                parameters={"CONNS": 16}, testcase="rx_pull_data_rate",
+               extra_env={"RX_RATE_CONNS": "16"})
+
+
+def test_rx_proc_ack_follow_ups():
+    sources = runner.read_filelist("isz_rx_proc.f") + [str(HERE / "tb_rx_proc.sv")]
+    runner.run("tb_rx_proc", "test_rx_proc", sources, "rx_loss/rx_proc_ack_follow_ups",
+               test_dir=HERE, parameters={"CONNS": 16}, testcase="rx_ack_follow_ups",
                extra_env={"RX_RATE_CONNS": "16"})
