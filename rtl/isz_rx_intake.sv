@@ -175,8 +175,8 @@ module isz_rx_intake #(
       end
       PT_NACK_QUERY: need.wake = 1'b1;
       PT_BACK, PT_EACK: begin
-        need.fu   = 1'b1;
         need.rue  = 1'b1;
+        need.arm  = 1'b1;
         need.wake = 1'b1;
       end
       default: type_known = 1'b0;

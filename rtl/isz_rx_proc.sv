@@ -767,6 +767,7 @@ module isz_rx_proc #(
   logic                  [OUT_LEVEL_W-1:0] fu_level;
   logic                                    fu_merge;
   logic                                    fu_push;
+  logic                                    fu_skip;
   logic                  [OUT_LEVEL_W-1:0] rue_level;
   logic                  [OUT_LEVEL_W-1:0] wake_level;
   logic                  [OUT_LEVEL_W-1:0] arm_level;
@@ -789,9 +790,9 @@ module isz_rx_proc #(
     wake_in.conn     = d_conn;
     wake_in.ack      = d_act.wake_ack;
 
-    arm_in.id        = {d_conn, d_act.arm_kind};
+    arm_in.id        = {d_conn, fu_skip ? TK_RETX : d_act.arm_kind};
     arm_in.cancel    = 1'b0;
-    arm_in.deadline  = d_act.arm_deadline;
+    arm_in.deadline  = fu_skip ? now : d_act.arm_deadline;
 
     reclaim_in.id       = {d_conn, TK_RECLAIM};
     reclaim_in.cancel   = 1'b0;
@@ -813,9 +814,11 @@ module isz_rx_proc #(
       .level  (held_level)
   );
 
-  // Merge follow-ups of one connection, because one walk serves all the ACKs before it. ACKs and
-  // NACKs reserve their place like the others and wait at intake, because a skipped walk leaves
-  // the frees and completions to the retransmit timer, which can be far off or cancelled.
+  // Merge follow-ups of one connection, because one walk serves all the ACKs before it. An ACK's
+  // follow-up the queue cannot take is skipped, so a slow walk never holds up the stream, and the
+  // ACK arms the retransmit timer for now instead. Its fire runs the same walk, while the timer
+  // may otherwise be far off or cancelled. The other follow-ups reserve their place, because a
+  // completion or a note may have no other walk to carry it.
   isz_rx_fu_queue #(
       .DEPTH(OUT_DEPTH)
   ) u_fu_out (
@@ -870,7 +873,7 @@ module isz_rx_proc #(
   ) u_arm_out (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(d_out && d_act.arm_valid),
+      .s_valid(d_out && (d_act.arm_valid || fu_skip)),
       .s_ready(arm_push_ready),
       .s_data (arm_in),
       .m_valid(ack_arm_valid),
@@ -962,7 +965,11 @@ module isz_rx_proc #(
     room.reclaim = reserve_t'(reclaim_level) + reserved_reclaim < reserve_t'(OUT_DEPTH);
   end
 
-  assign fu_push = d_out && d_act.fu_valid;
+  // Leave the reserved places, and one more, to the follow-ups that cannot skip. The spare place
+  // keeps the room of a waiting intake head from falling.
+  assign fu_push = d_out && d_act.fu_valid &&
+      (d_need.fu || fu_merge || reserve_t'(fu_level) + reserved_fu + 1'b1 < reserve_t'(OUT_DEPTH));
+  assign fu_skip = d_out && d_act.fu_valid && !fu_push;
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random
@@ -991,17 +998,24 @@ module isz_rx_proc #(
   a_release_reserved :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       d_out |-> (!d_act.held_valid || held_push_ready) &&
-                (!d_act.fu_valid || fu_push_ready) &&
+                (!(d_act.fu_valid && d_need.fu) || fu_push_ready) &&
                 (!d_act.rue_valid || rue_push_ready) && (!d_act.wake_valid || wake_push_ready) &&
-                (!d_act.arm_valid || arm_push_ready) &&
+                (!(d_act.arm_valid || fu_skip) || arm_push_ready) &&
                 (!d_act.reclaim_arm || reclaim_push_ready));
 
   a_delivery_reserved :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       d_out |-> (!d_act.dlv_valid || d_need.dlv) && (!d_act.cpl_valid || d_need.cpl) &&
-                (!d_act.held_valid || d_need.held) && (!d_act.fu_valid || d_need.fu) &&
+                (!d_act.held_valid || d_need.held) &&
                 (!d_act.rue_valid || d_need.rue) && (!d_act.wake_valid || d_need.wake) &&
-                (!d_act.arm_valid || d_need.arm) && (!d_act.reclaim_arm || d_need.reclaim));
+                (!(d_act.arm_valid || fu_skip) || d_need.arm) &&
+                (!d_act.reclaim_arm || d_need.reclaim));
+
+  a_skip_arm_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_skip |-> !d_act.arm_valid);
+
+  c_follow_up_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_skip);
 
   c_follow_up_merged :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_push && fu_merge);
