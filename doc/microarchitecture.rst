@@ -390,7 +390,7 @@ Received header (``isz_rx_proc``)
    clear ``tx_blocked`` and wake the scheduler, send one rate event and
    queue one follow-up. An ACK whose follow-up finds the queue full arms
    ``TK_RETX`` for the present instead, and the fire runs the same walk.
-   Every other follow-up reserves its place at intake. NACKs act on the ITT entry whose index, RSN and
+   NACKs act on the ITT entry whose index, RSN and
    attempt they echo. An RNR NACK of attempt 7 is handled like a CIE NACK,
    with status ``ST_RETRY_EXHAUSTED``.
 

@@ -168,7 +168,7 @@ module isz_rx_intake #(
         need.reclaim = 1'b1;
       end
       PT_NACK: begin
-        need.fu   = 1'b1;
+        need.fu   = data_view.nack_kind == NK_ORDER_WAIT;
         need.rue  = 1'b1;
         need.arm  = 1'b1;
         need.wake = 1'b1;

@@ -817,8 +817,9 @@ module isz_rx_proc #(
   // Merge follow-ups of one connection, because one walk serves all the ACKs before it. An ACK's
   // follow-up the queue cannot take is skipped, so a slow walk never holds up the stream, and the
   // ACK arms the retransmit timer for now instead. Its fire runs the same walk, while the timer
-  // may otherwise be far off or cancelled. The other follow-ups reserve their place, because a
-  // completion or a note may have no other walk to carry it.
+  // may otherwise be far off or cancelled. A NACK that arms its own timer skips without it. Pull
+  // data, resyncs and order-wait NACKs reserve their place, because a completion or a note may
+  // have no other walk to carry it.
   isz_rx_fu_queue #(
       .DEPTH(OUT_DEPTH)
   ) u_fu_out (
@@ -969,7 +970,7 @@ module isz_rx_proc #(
   // keeps the room of a waiting intake head from falling.
   assign fu_push = d_out && d_act.fu_valid &&
       (d_need.fu || fu_merge || reserve_t'(fu_level) + reserved_fu + 1'b1 < reserve_t'(OUT_DEPTH));
-  assign fu_skip = d_out && d_act.fu_valid && !fu_push;
+  assign fu_skip = d_out && d_act.fu_valid && !fu_push && !d_act.arm_valid;
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random
@@ -1011,11 +1012,12 @@ module isz_rx_proc #(
                 (!(d_act.arm_valid || fu_skip) || d_need.arm) &&
                 (!d_act.reclaim_arm || d_need.reclaim));
 
-  a_skip_arm_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_skip |-> !d_act.arm_valid);
-
   c_follow_up_skipped :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_skip);
+
+  c_nack_follow_up_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      d_out && d_act.fu_valid && !fu_push && d_act.arm_valid);
 
   c_follow_up_merged :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_push && fu_merge);
