@@ -921,13 +921,7 @@ QUIET_LOSS_NS = 1_000_000
 
 # Pytest entries
 
-KNOWN_ISSUES = {
-    "test_cache_thrash_random": "a push whose BACK was taken, with RES_PEER_ACK_BASE past its PSN, "
-                                "never completes and keeps its descriptor, so the run stops "
-                                "without progress",
-    "test_cache_thrash_no_probe": "with nothing resent, pushes whose BACK was taken never complete "
-                                  "and keep their descriptors, on about a third of the connections",
-}
+KNOWN_ISSUES = {}
 
 
 def known(name):
