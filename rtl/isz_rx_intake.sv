@@ -211,6 +211,7 @@ module isz_rx_intake #(
       PT_NACK_QUERY: need.wake = 1'b1;
       PT_BACK, PT_EACK: begin
         need.rue  = 1'b1;
+        need.arm  = 1'b1;
         need.wake = 1'b1;
       end
       default: type_known = 1'b0;

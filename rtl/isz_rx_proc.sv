@@ -873,6 +873,7 @@ module isz_rx_proc #(
   logic                  [OUT_LEVEL_W-1:0] fu_level;
   logic                                    fu_merge;
   logic                                    fu_push;
+  logic                                    fu_skip;
   logic                  [OUT_RAM_LEVEL_W-1:0] rue_level;
   logic                  [OUT_LEVEL_W-1:0] wake_level;
   logic                  [OUT_RAM_LEVEL_W-1:0] arm_level;
@@ -895,9 +896,9 @@ module isz_rx_proc #(
     wake_in.conn     = d_conn;
     wake_in.ack      = d_first_act.wake_ack;
 
-    arm_in.id        = {d_conn, d_first_act.arm_kind};
+    arm_in.id        = {d_conn, fu_skip ? TK_RETX : d_first_act.arm_kind};
     arm_in.cancel    = 1'b0;
-    arm_in.deadline  = d_first_act.arm_deadline;
+    arm_in.deadline  = fu_skip ? now : d_first_act.arm_deadline;
 
     reclaim_in.id       = {d_conn, TK_RECLAIM};
     reclaim_in.cancel   = 1'b0;
@@ -919,11 +920,12 @@ module isz_rx_proc #(
       .level  (held_level)
   );
 
-  // Merge follow-ups of one connection, because one walk serves all the ACKs before it. Skip an
-  // ACK's follow-up the queue cannot take, so a slow walk never holds up the stream. The
-  // retransmit timer is armed while packets are in flight, and its walk frees what this one
-  // would have. Pull data, resyncs and order-wait NACKs reserve their place, because a
-  // completion or an order-wait note may have no other walk to carry it.
+  // Merge follow-ups of one connection, because one walk serves all the ACKs before it. An ACK's
+  // follow-up the queue cannot take is skipped, so a slow walk never holds up the stream, and the
+  // ACK arms the retransmit timer for now instead. Its fire runs the same walk, while the timer
+  // may otherwise be far off or cancelled. A NACK that arms its own timer skips without it. Pull
+  // data, resyncs and order-wait NACKs reserve their place, because a completion or a note may
+  // have no other walk to carry it.
   isz_rx_fu_queue #(
       .DEPTH(OUT_DEPTH)
   ) u_fu_out (
@@ -980,7 +982,7 @@ module isz_rx_proc #(
   ) u_arm_out (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(d_out && d_first_act.arm_valid),
+      .s_valid(d_out && (d_first_act.arm_valid || fu_skip)),
       .s_ready(arm_push_ready),
       .s_data (arm_in),
       .m_valid(ack_arm_valid),
@@ -1073,10 +1075,11 @@ module isz_rx_proc #(
     room.reclaim = reserve_t'(reclaim_level) + reserved_reclaim < reserve_t'(OUT_DEPTH);
   end
 
-  // Leave the reserved places, and one more, to the events that cannot skip. The spare place
+  // Leave the reserved places, and one more, to the follow-ups that cannot skip. The spare place
   // keeps the room of a waiting intake head from falling.
   assign fu_push = d_out && d_first_act.fu_valid &&
       (d_need.fu || fu_merge || reserve_t'(fu_level) + reserved_fu + 1'b1 < reserve_t'(OUT_DEPTH));
+  assign fu_skip = d_out && d_first_act.fu_valid && !fu_push && !d_first_act.arm_valid;
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random
@@ -1117,7 +1120,7 @@ module isz_rx_proc #(
                 (!(d_first_act.fu_valid && d_need.fu) || fu_push_ready) &&
                 (!d_first_act.rue_valid || rue_push_ready) &&
                 (!d_first_act.wake_valid || wake_push_ready) &&
-                (!d_first_act.arm_valid || arm_push_ready) &&
+                (!(d_first_act.arm_valid || fu_skip) || arm_push_ready) &&
                 (!d_first_act.reclaim_arm || reclaim_push_ready));
 
   a_delivery_reserved :
@@ -1127,12 +1130,18 @@ module isz_rx_proc #(
                 (!d_first_act.held_valid || d_need.held) &&
                 (!d_first_act.rue_valid || d_need.rue) &&
                 (!d_first_act.wake_valid || d_need.wake) &&
-                (!d_first_act.arm_valid || d_need.arm) &&
+                (!(d_first_act.arm_valid || fu_skip) || d_need.arm) &&
                 (!d_first_act.reclaim_arm || d_need.reclaim));
 
   c_follow_up_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_skip);
+
+  c_nack_follow_up_skipped :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      d_out && d_first_act.fu_valid && !fu_push);
+      d_out && d_first_act.fu_valid && !fu_push && d_first_act.arm_valid);
+
+  c_follow_up_merged :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_push && fu_merge);
 
   a_credits_positive :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
