@@ -851,6 +851,44 @@ async def rnr_fire_after_cleared_block(dut):
 
 
 @cocotb.test()
+async def rnr_fire_frees_closed(dut):
+    """A pull that a resync closed while it waited for redelivery is freed by the RNR fire and
+    never reaches the ULP again."""
+    bench = Bench(dut, seed=17)
+    await bench.start()
+    now = bench.now() & MASK32
+    past = (now - 100) & MASK32
+    for conn, ordered in [(46, False), (47, True)]:
+        activate(bench, conn, ordered=ordered)
+
+        # Place RSN 3 in the middle of the TTT list, closed on the target RNR queue
+        idx = build_targets(bench, conn, [
+            {"rsn": 2, "op": OP_PUSH},
+            {"rsn": 3, "op": OP_PULL, "state": TTT_CLOSED, "due": past},
+            {"rsn": 4, "op": OP_PUSH}], 860 + 4 * conn)
+        bench.context(conn)["txn"]["target_rnr_q"] = {"head": idx[1], "tail": idx[1], "valid": 1}
+        delivered = len(bench.dlv)
+        bench.fire_q.append((conn, TK_RNR))
+        await bench.settle()
+        seen = [d["rsn"] for d in bench.dlv[delivered:]]
+        cocotb.log.info("conn %d ordered %d: fire on a closed pull delivered %s", conn, ordered,
+                        seen)
+        assert seen == [], "closed pull redelivered"
+        assert idx[1] in bench.ttt_frees, "closed pull not freed"
+        assert not bench.context(conn)["txn"]["target_rnr_q"]["valid"]
+        check_ttt_list(bench, conn, [idx[0], idx[2]])
+
+        # Answer the other two, then every entry is back in its pool
+        for i in (idx[0], idx[2]):
+            bench.rsp_q.append(answer(bench, i, RSP_SUCCESS))
+        await bench.settle()
+        check_ttt_list(bench, conn, [])
+    assert not bench.ttt.out and not bench.itt.out and not bench.desc.out, "pool not full at idle"
+    assert not bench.errors
+    cocotb.log.info("closed pulls freed, every pool full at idle")
+
+
+@cocotb.test()
 async def ordered_blocker_with_ulp(dut):
     """A blocker delivered again keeps the block until its answer, so a later RSN that waits for
     redelivery does not reach the ULP ahead of the blocker's next RNR."""
