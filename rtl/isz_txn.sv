@@ -377,9 +377,9 @@ module isz_txn #(
   itt_free_t [2:0] itt_free_in;
   logic      [2:0] itt_free_popped;
   itt_free_t       itt_free_out;
-  logic      [2:0] ttt_free_in_valid;
-  pidx_t     [2:0] ttt_free_in;
-  logic      [2:0] ttt_free_popped;
+  logic      [3:0] ttt_free_in_valid;
+  pidx_t     [3:0] ttt_free_in;
+  logic      [3:0] ttt_free_popped;
   logic            desc_free_in_valid;
   pidx_t           desc_free_in;
   logic            desc_free_popped;
@@ -473,8 +473,8 @@ module isz_txn #(
 
   isz_txn_queue #(
       .T      (pidx_t),
-      .WRITERS(3),
-      .SHARE  ('{ANSWER_CREDITS, HELD_CREDITS, RECLAIM_CREDITS, 0})
+      .WRITERS(4),
+      .SHARE  ('{ANSWER_CREDITS, HELD_CREDITS, RECLAIM_CREDITS, RNR_CREDITS})
   ) u_ttt_free_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -715,6 +715,9 @@ module isz_txn #(
       .arm_valid    (arm_in_valid[1]),
       .arm_data     (arm_in[1]),
       .arm_popped   (arm_popped[1]),
+      .free_valid   (ttt_free_in_valid[3]),
+      .free_data    (ttt_free_in[3]),
+      .free_popped  (ttt_free_popped[3]),
       .stale        (rnr_stale)
   );
 

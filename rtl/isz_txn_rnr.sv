@@ -50,6 +50,9 @@ module isz_txn_rnr #(
     output logic                                             arm_valid,
     output isz_pkg::arm_t                                    arm_data,
     input  logic                                             arm_popped,
+    output logic                                             free_valid,
+    output isz_pkg::pidx_t                                   free_data,
+    input  logic                                             free_popped,
     // Stale fires
     output logic                                             stale
 );
@@ -107,11 +110,12 @@ module isz_txn_rnr #(
   logic [CREDIT_W-1:0] dlv_credits;
   logic [CREDIT_W-1:0] wake_credits;
   logic [CREDIT_W-1:0] arm_credits;
+  logic [CREDIT_W-1:0] free_credits;
 
   rnr_state_e state;
 
   assign start = state == RNR_IDLE && queued_valid && dlv_credits != '0 &&
-                 wake_credits != '0 && arm_credits != '0;
+                 wake_credits != '0 && arm_credits != '0 && free_credits != '0;
 
   // Event registers
   conn_t                     conn;
@@ -123,6 +127,7 @@ module isz_txn_rnr #(
   logic                      found_stale;
   logic                      wake_owed;
   logic                      dlv_owed;
+  logic                      free_owed;
   logic                      candidate_valid;
   t1_t                       candidate_due;
   ttt_t                      entry;
@@ -130,10 +135,10 @@ module isz_txn_rnr #(
   logic     [DELAY_NS_W-1:0] delay_ns;
   pidx_t                     next_idx;
   logic                      next_read;
-  logic     [           1:0] write_need;
-  logic     [           1:0] write_done;
-  logic     [           1:0] write_left;
-  logic     [           1:0] write_pick;
+  logic     [           2:0] write_need;
+  logic     [           2:0] write_done;
+  logic     [           2:0] write_left;
+  logic     [           2:0] write_pick;
   pidx_t                     link_idx;
   pidx_t                     link_target;
   ttt_dyn_t                  new_dyn;
@@ -143,25 +148,38 @@ module isz_txn_rnr #(
   // Decide on the target queue head
   logic                      now_due;
   logic                      eligible;
+  logic                      closed;
   logic                      single;
+  logic                      is_head;
+  logic                      is_tail;
   t1_t                       now_low;
 
   assign now_low  = now[T1_W-1:0];
   assign now_due  = t1_before_eq(entry.dyn.due, now_low);
   // On an ordered connection only the blocker is redelivered. A block that was just cleared waits
-  // for the held-list walk to find the next blocker, and a closed entry goes as before.
-  assign eligible = !ordered || (blocked && entry.st.rsn == blocked_rsn) ||
-                    (!blocked && entry.dyn.state == TTT_CLOSED);
+  // for the held-list walk to find the next blocker.
+  assign eligible = !ordered || (blocked && entry.st.rsn == blocked_rsn);
   assign single   = txn.target_rnr_q.head == txn.target_rnr_q.tail;
+
+  // A pull closed by a resync while it waited is freed, never redelivered
+  assign closed   = entry.dyn.state == TTT_CLOSED;
+  assign is_head  = entry_idx == txn.ttt_list.head;
+  assign is_tail  = entry_idx == txn.ttt_list.tail;
 
   t1_t postponed_due;
 
   assign postponed_due = now_low + T1_W'(delay_ns);
 
-  // Redeliver or postpone writes the entry, a move to the tail also links it
-  logic [1:0] decide_need;
+  // Redeliver or postpone writes the entry, a move to the tail also links it, and a free of a
+  // middle entry relinks both TTT list neighbours
+  logic [2:0] decide_need;
 
-  assign decide_need = !now_due ? 2'b00 : (eligible || single) ? 2'b10 : 2'b11;
+  always_comb begin
+    if (!now_due) decide_need = 3'b000;
+    else if (closed) decide_need = (is_head || is_tail) ? 3'b010 : 3'b111;
+    else if (eligible || single) decide_need = 3'b010;
+    else decide_need = 3'b011;
+  end
 
   // Keep the earliest due time to re-arm for
   function automatic logic earlier(logic valid, t1_t current, t1_t offered);
@@ -224,6 +242,7 @@ module isz_txn_rnr #(
           (!gnt_ctx.txn.rnr_q.valid && !gnt_ctx.txn.target_rnr_q.valid);
       wake_owed <= 1'b0;
       dlv_owed <= 1'b0;
+      free_owed <= 1'b0;
       candidate_valid <= 1'b0;
       next_read <= 1'b0;
     end
@@ -253,6 +272,21 @@ module isz_txn_rnr #(
           candidate_valid <= 1'b1;
           candidate_due   <= entry.dyn.due;
         end
+      end else if (closed) begin
+        // Free the head, pop it and unlink it from the TTT list
+        free_owed              <= 1'b1;
+        txn_changed            <= 1'b1;
+        new_dyn.state          <= TTT_FREE;
+        link_idx               <= entry.list_prev;
+        link_target            <= entry.list_next;
+        next_read              <= !single;
+        next_idx               <= entry.work_next;
+        txn.target_rnr_q.head  <= entry.work_next;
+        txn.target_rnr_q.valid <= !single;
+        txn.ttt_count          <= txn.ttt_count - 1'b1;
+        if (is_head && is_tail) txn.ttt_list.valid <= 1'b0;
+        else if (is_head) txn.ttt_list.head <= entry.list_next;
+        else if (is_tail) txn.ttt_list.tail <= entry.list_prev;
       end else if (eligible) begin
         // Redeliver the head and pop it
         dlv_owed               <= 1'b1;
@@ -279,7 +313,7 @@ module isz_txn_rnr #(
     end
 
     // Arm for the postponed head as well
-    if (state == RNR_WRITE && write_left == '0 && !dlv_owed) begin
+    if (state == RNR_WRITE && write_left == '0 && !dlv_owed && !free_owed) begin
       if (earlier(candidate_valid, candidate_due, new_dyn.due)) begin
         candidate_valid <= 1'b1;
         candidate_due   <= new_dyn.due;
@@ -316,13 +350,21 @@ module isz_txn_rnr #(
       RNR_WRITE: begin
         ttt_valid = write_left != '0;
         ttt_write = 1'b1;
-        if (write_left[0]) begin
+        if (write_left[0] && free_owed) begin
+          ttt_idx                   = link_idx;
+          ttt_mask[TTT_G_LIST_NEXT] = 1'b1;
+          ttt_wdata.list_next       = link_target;
+        end else if (write_left[0]) begin
           ttt_idx                   = link_idx;
           ttt_mask[TTT_G_WORK_NEXT] = 1'b1;
           ttt_wdata.work_next       = link_target;
-        end else begin
+        end else if (write_left[1]) begin
           ttt_idx             = entry_idx;
           ttt_mask[TTT_G_DYN] = 1'b1;
+        end else begin
+          ttt_idx                   = entry.list_next;
+          ttt_mask[TTT_G_LIST_PREV] = 1'b1;
+          ttt_wdata.list_prev       = entry.list_prev;
         end
       end
       default:         ;
@@ -355,6 +397,8 @@ module isz_txn_rnr #(
   assign wake_valid        = finish && wake_owed;
   assign wake_data.conn    = conn;
   assign wake_data.ack     = 1'b0;
+  assign free_valid        = finish && free_owed;
+  assign free_data         = entry_idx;
   assign arm_valid         = finish && candidate_valid;
   assign arm_data.id       = {conn, TK_RNR};
   assign arm_data.cancel   = 1'b0;
@@ -367,6 +411,7 @@ module isz_txn_rnr #(
       dlv_credits  <= FULL_CREDITS;
       wake_credits <= FULL_CREDITS;
       arm_credits  <= FULL_CREDITS;
+      free_credits <= FULL_CREDITS;
     end else begin
       dlv_credits <= dlv_credits - CREDIT_W'(start) + CREDIT_W'(dlv_popped) +
           CREDIT_W'(finish && !dlv_owed);
@@ -374,6 +419,8 @@ module isz_txn_rnr #(
           CREDIT_W'(finish && !wake_owed);
       arm_credits <= arm_credits - CREDIT_W'(start) + CREDIT_W'(arm_popped) +
           CREDIT_W'(finish && !candidate_valid);
+      free_credits <= free_credits - CREDIT_W'(start) + CREDIT_W'(free_popped) +
+          CREDIT_W'(finish && !free_owed);
     end
   end
 
@@ -386,7 +433,7 @@ module isz_txn_rnr #(
   logic unused_fields;
 
   assign unused_fields = ^{itt_rsp_rdata.st, itt_rsp_rdata.q_next, itt_rsp_rdata.rsn_next,
-                           entry.nack_next, entry.nack_prev, entry.list_next, entry.list_prev};
+                           entry.nack_next, entry.nack_prev};
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random
@@ -425,7 +472,8 @@ module isz_txn_rnr #(
 
   a_credits_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      dlv_credits <= FULL_CREDITS && wake_credits <= FULL_CREDITS && arm_credits <= FULL_CREDITS);
+      dlv_credits <= FULL_CREDITS && wake_credits <= FULL_CREDITS && arm_credits <= FULL_CREDITS &&
+      free_credits <= FULL_CREDITS);
 `endif
 
 endmodule
