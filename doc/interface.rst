@@ -1169,8 +1169,8 @@ transaction of the connection completes with ``ST_RECLAIMED``.
      - The entry is taken off the NACK list and freed. On a blocked
        connection this moves the block.
    * - Received, pull waiting for RNR redelivery
-     - The entry is freed and not redelivered. On a blocked connection
-       this moves the block.
+     - The entry is marked CLOSED and is not redelivered. It is freed when
+       its RNR timer fires. On a blocked connection this moves the block.
    * - Received, already acknowledged or answered
      - A duplicate.
    * - Pull data at the initiator
