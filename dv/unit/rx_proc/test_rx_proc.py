@@ -507,6 +507,37 @@ async def rx_resync_follow_ups(dut):
 
 
 @cocotb.test()
+async def rx_resync_rnr_wait(dut):
+    """A resync of a pull that waits for RNR redelivery closes it on its queue and delivers
+    nothing."""
+    tb = Harness(dut, seed=12)
+    tb.activate(1)
+    await tb.start()
+    # Leave PSN 0 missing, so the request window base stays below the pull
+    tb.push(1, ptype="PT_PULL_REQ", psn=1, rsn=1, req_window=1, length=100)
+    await tb.settle()
+    assert len(tb.dlv) == 1
+    idx = tb.dlv[0]["ttt_idx"]
+
+    # Answer the pull with RNR, as the transaction sublayer would
+    entry = tb.ttt.get(idx)
+    entry["dyn"]["state"] = E["TTT_RNR_WAIT"]
+    tb.ttt.put(idx, **entry)
+    queue = dict(head=idx, tail=idx, valid=1)
+    tb.set_ctx(1, txn=dict(target_rnr_q=queue))
+
+    cocotb.log.info("resync of the pull waiting for redelivery")
+    tb.push(1, ptype="PT_RESYNC", psn=1, rsn=1, req_window=1, code=E["PT_PULL_REQ"])
+    await tb.settle()
+    assert len(tb.dlv) == 1, "resync delivered the pull"
+    assert tb.ttt.get(idx)["dyn"]["state"] == E["TTT_CLOSED"]
+    ctx = tb.get_ctx(1)
+    assert ctx["txn"]["target_rnr_q"] == queue
+    assert ctx["txn"]["ttt_count"] == 1
+    assert [e["code"] for e in tb.errq] == [E["EQ_RESYNC_RECEIVED"]]
+
+
+@cocotb.test()
 async def rx_back_to_back(dut):
     """Back-to-back headers of every type to one connection are all taken, in order."""
     tb = Harness(dut, seed=12)
