@@ -24,7 +24,11 @@ BUILDS := \
 	isz_rue.f:isz_rue \
 	isz_transport.f:isz_transport \
 	syn/isz_transport_c256.f:isz_transport_c256 \
-	syn/isz_timer_wheel_c256.f:isz_timer_wheel_c256
+	syn/isz_timer_wheel_c256.f:isz_timer_wheel_c256 \
+	syn/isz_rx_proc_c256.f:isz_rx_proc_c256 \
+	syn/isz_txn_c256.f:isz_txn_c256 \
+	syn/isz_loss_c256.f:isz_loss_c256 \
+	syn/isz_regs_c256.f:isz_regs_c256
 
 # Resolve each build to a file list, a top module and a log name
 FOR_EACH_BUILD = index=0; for build in $(BUILDS); do \

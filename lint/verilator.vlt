@@ -9,6 +9,10 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*: 'rst_n*'"
 lint_off -rule UNUSEDPARAM -file "*isz_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*isz_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*isz_rue_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*isz_loss_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*isz_rx_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*isz_tx_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*isz_txn_pkg.sv"
 
 // The synchronizer chain is the reset of everything downstream and is itself reset
 // asynchronously, which Verilator reports as a mixed use
