@@ -326,9 +326,11 @@ otherwise.
      - Most RTL files switch off ``UNUSEDSIGNAL`` for whole ports, because
        whole contexts pass where a few fields are used.
      - Low
-     - Not fixed. The port views of the context store are built but not
-       yet used by the clients, so the waivers stay.
-     - Open, listed in the README
+     - The ports carry views, and each client's context buses take its
+       view type. Every waiver left names its signal and the reason, for
+       example a whole-context port of the configuration client, whose view
+       is the whole context.
+     - make lint (Verilator ``-Wall`` on every shipped build)
 
 Review of the area change
 -------------------------

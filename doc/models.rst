@@ -41,15 +41,15 @@ can be outstanding at once.
      - 153 s
      - No error, liveness holds
    * - ``ctx_store``
-     - 2,067,910
-     - 20 s
-     - No error, every grant within 15 cycles
+     - 1,562,714
+     - 28 s
+     - No error, every grant within 16 cycles
 
 The two protocol checks run at the same time, so the protocol model took
 166 s, and the whole run took 6.5 minutes with compilation. The
 ``ctx_store`` row comes from a later run of that check alone, built and run
-the way ``model/run.sh`` does it, after parked releases were added to the
-model. Other jobs kept
+the way ``model/run.sh`` does it, after the direct port, the views and the
+write stage were added to the model. Other jobs kept
 the machine's load average near 20 during that run, so expect shorter times
 on a quiet machine. More than half of a protocol check's time goes into
 proving the liveness property after the states have been explored.
@@ -190,9 +190,12 @@ The model has one slice with two cache lines, three connections and three
 client ports. Connections 0 and 2 share one SRAM bank and connection 1 has
 the other. Each port can have two acquires outstanding, and a run has three
 acquires in all. A context has two segments, and a release writes any subset
-of them. A client holds a lock for one or two cycles. A release first parks,
-as it does in the port's release buffer, and the slice writes one parked
-release a cycle into its line.
+of them. A client holds a lock for one or two cycles. Ports 0 and 1 see one segment each, and port 2 is the direct port, which
+sees both and stands for the configuration client. A release of ports 0
+and 1 first parks, as it does in the port's release buffer, and a write
+stage writes one parked release a cycle into its line. The direct port
+writes its release into the line in its own cycle, and the write stage then
+leaves the segments it takes for the next cycle.
 
 Each cycle, every port first chooses its inputs (a new acquire, a release and
 its mask). The clock step then does the following, in this order:
@@ -231,8 +234,8 @@ The model checks these properties:
 * Order. Grants for a connection come in admission order. Grants to a port
   come in its request order, because only a port's oldest acquire can be
   granted.
-* Progress. Every acquire is granted within 15 cycles of the cycle in which
-  it was presented. Checks with a limit of 14 cycles fail, so 15 is the
+* Progress. Every acquire is granted within 16 cycles of the cycle in which
+  it was presented. Checks with a limit of 15 cycles fail, so 16 is the
   worst case at this size. The bound also rules out deadlock, since each run
   has a finite number of acquires.
 * A connection sits in at most one line.
@@ -241,7 +244,7 @@ What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The second slice, 16 lines, six ports, holds of up to 8 cycles and four
-  banks. The 15-cycle bound holds for this size only.
+  banks. The 16-cycle bound holds for this size only.
 * A fourth acquire. With four acquires and parked releases the check
   explored more than 27 million states and ran past five minutes, so a run
   has three. Four acquires were checked before releases parked, with a
