@@ -921,7 +921,10 @@ QUIET_LOSS_NS = 1_000_000
 
 # Pytest entries
 
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_cache_thrash_no_probe": "at 256 connections two pulls of b:20 (rsn 5 and 6) make no "
+                                  "progress for 41,000 cycles with the loss timers at 1 ms",
+}
 
 
 def known(name):

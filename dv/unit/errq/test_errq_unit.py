@@ -244,13 +244,13 @@ MACRO_MODELS = sorted(str(path) for path in (runner.ROOT / "syn" / "macros").glo
 
 
 @pytest.mark.parametrize("macros", [False, True], ids=["flops", "macros"])
-def test_errq(macros):
+def test_errq_unit(macros):
     sources = [runner.RTL / name for name in
                ("isz_pkg.sv", "common/isz_ram_1r1w.sv", "isz_errq.sv")]
     defines = {}
     if macros:
         sources += MACRO_MODELS
         defines["ISZ_ASAP7_MACROS"] = 1
-    runner.run("isz_errq", "test_errq", sources, "errq_macros" if macros else "errq",
+    runner.run("isz_errq", "test_errq_unit", sources, "errq_macros" if macros else "errq",
                parameters={"NUM_SRC": NUM_SRC, "DEPTH": DEPTH}, defines=defines, test_dir=HERE,
                extra_env={"PYTHONPATH": os.pathsep.join([str(HERE.parents[1]), str(HERE)])})

@@ -38,12 +38,14 @@ SystemVerilog for one clock near 400 MHz on ASAP7.
 - RNR with attempt numbers, completion-in-error, NACK list and NACK query,
   resync, retransmit limit.
 - Context store with a write-back cache in register-file macros, banked SRAM
-  and per-connection hazard tracking across six client ports.
+  and per-connection hazard tracking across six client ports, each with its
+  own view of the context.
 - Two-level timer wheel of four timers per connection.
 - Rate-update engine with separate fabric and endpoint windows, a generated
   reciprocal table and one Newton step.
-- AXI4-Lite registers for connection commands, parameters, counters and an
-  error queue with an interrupt.
+- AXI4-Lite registers for connection commands (with initial send and
+  receive PSNs staged at set-up), parameters, counters and an error queue
+  with an interrupt.
 
 The documents in `doc/` give the details: `interface.rst` is the
 specification of everything seen at the ports, `microarchitecture.rst`
@@ -97,10 +99,10 @@ configuration struct.
 | Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, all connections busy | 40 | 457 to 488 | `make test` (dv/top/test_targets.py) |
 | The same with one other connection pair busy: window, in flight, cwnd cases | 40 | 49 to 184, 23 to 202, 163 to 166 | `make test` (dv/top/test_targets.py) |
 | Pull data through the receive processor | one per cycle at peak | 64 in 64 cycles | `make test` (dv/unit/rx_proc) |
-| Standard cells of the 256-connection build | 400,000, and 60,000 per unit | 646,189 (receive processor 258,999, transaction sublayer 151,542, context store 68,663, every other unit under 60,000) | `make synth` |
+| Standard cells of the 256-connection build | 400,000, and 60,000 per unit | 336,595 and 984 macros (context store 60,703, transaction sublayer 55,988, receive processor 55,921, scheduler 52,068, every other unit under 33,000) | `make synth` |
 | Layout of the 256-connection units | every net routed, no DRC violation, no negative slack at WC and BC | not met, see `syn/README.rst` (registers fail global routing, timer wheel and rate port did not finish routing) | `make pnr` |
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 166 s | `make model` |
-| Context-store pipeline model, 1 slice, 2 lines, parked releases, 3 acquires per run | no error, bounded grant | 2,067,910 states, 20 s, every grant within 15 cycles | `make model` |
+| Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port and views, 3 acquires per run | no error, bounded grant | 1,562,714 states, 28 s, every grant within 16 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs | `make formal` |
 | Mutant rows of common, rue, loss, tx_sched and timer_wheel | every row killed or proved equivalent, at most two waived | 11 killed, 1 equivalent (M10, eqy), 1 waived (M31) | `make mutants` |
 | Line and branch coverage of the RTL, measured before this round of RTL changes | 90 % each | 97.6 % of lines, 97.4 % of branches | `make coverage` |
@@ -122,21 +124,22 @@ module and do not fail `make test`.
 | throughput target | `test_throughput` fails: 0.219 packets per cycle each way over 200,000 cycles against 0.25, and the drain then finds 63 transactions on a few connections without progress for 41,000 cycles. |
 | pacing target | `test_pacing` fails: 81.1 % of paced pushes within 64 ns of their pacing time, p99 1,097 ns late. The release buffer is first in, first out, so its head waits on its gap while others queue behind it, and timer arms stall the scheduler for 200 to 500 cycles per 5,000 events. |
 | ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail (457 to 488 cycles at full load). A transmit acquire waits behind earlier acquires of busy connections, because the context store grants each port in its request order. Grants in port order per connection only, from the review of the area change, are not built. |
-| cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` and was taken out. |
-| set-up window | `test_setup_window` (`dv/top/test_regs_reset.py`) stays marked. It failed before the set-up window was enforced and has not been rerun on its own since. |
-| spurious resends | Before the first RTT sample, every packet counts as sent before the RACK time when the NIC time is in the half of the range just below a 32-bit wrap, so pushes are resent one reorder window after they leave (53 copies in 13,601 pushes in `test_pacing`). The fix (a zero RACK time means no sample) stalled `test_random_mixed` and was taken out. `loss_no_rack_sample` in `dv/unit/loss` is marked as an expected failure until both are solved. |
-| lossy network | `test_lossy_random_heavy` fails: with 8 % loss two TTT entries of one instance stay allocated at idle. `test_lossy_random` stays marked for an RNR redelivery fault that the held-walk fix should have removed. |
-| descriptor pool wait | `test_descriptor_pool_wait` (`dv/top/test_review.py`) fails: after 1,533 held ACKs are released, descriptors and TTT entries stay allocated at idle (A reads 823 descriptors and 985 TTT entries). |
-| slow ULP after a retry | `test_slow_ulp_rnr_retry` (`dv/top/test_review.py`) stays marked. It failed for lack of NACK queries, which are now sent, and has not been rerun on its own since. |
-| random start | `test_regs_random_start[5]` stays marked. The context store's checks now start only after the first reset, as every other unit's do, and the seed has not been rerun on its own since. |
+| cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
+| tail-loss probe | The probe timer of the specification (resend the most recently sent packet after max(`probe_min_ns`, 2 x smoothed RTT) without an ACK) is not built in `isz_loss`. Only RACK and the retransmit timeout resend. |
+| spurious resends | Before a connection's first RTT sample, RACK judges against a RACK time of zero, so a packet sent in the half of the 32-bit range below a wrap counts as lost one reorder window after it leaves. Leaving RACK out until the first sample made `test_retransmit_limit` stall, because no probe timer stands in, so `loss_no_rack_sample` in `dv/unit/loss` stays an expected failure. |
+| cache thrash | `test_cache_thrash_no_probe` (`dv/top/test_hazard.py`) fails at 256 connections after the area changes were merged: two pulls of b:20 make no progress for 41,000 cycles with the loss timers at 1 ms. It passed with the fix for skipped ACK follow-ups before that merge. |
+| timer arms | Found by reading the RTL, not simulated: the immediate retransmit arm that replaces a skipped ACK follow-up can be overwritten by a later arm of a walk already in progress for the connection, and a cancel from loss recovery and an arm from the scheduler reach the wheel through different arbiter inputs, so they may cross. |
 | RNR retry receipt | A receipt overwritten by another PSN's before loss recovery reaches an attempt-n descriptor leaves that descriptor to be resent until the peer reports the PSN acknowledged. An order-wait NACK for a copy already on the retransmit list does not hold it. Both were found by reading the RTL and are not simulated. |
-| PSN wrap | The corner case of a loss at the window edge across the 24-bit PSN wrap is not tested, because PSNs start at zero at set-up and no register moves them. Losses at the edges of a full window are tested (`test_window_edge_loss`). |
-| area | The 256-connection build is 646,189 standard cells against 400,000. The receive processor (258,999) and the transaction sublayer (151,542) hold whole contexts in grant slots, FIFOs and flop queues, and wait for the port views of the context store, which are built in the store but not yet used by the clients. The context store is 68,378 cells alone, over its 60,000, and keeps its per-port release buffers in 41 macros each. The context is 1,843 bits against a budget of about 1,300. |
-| timing | Before placement every failing path runs through an unbuffered high-fanout driver (worst -24,066 ps on a RAM write mask in the receive processor at 256 connections). With those drivers disabled the worst slack is +292.99 ps. Hold, the BC corner and placed timing have not run on the transport. |
+| loss recovery, read | Found by reading the RTL, not simulated: descriptors on the retransmit list are freed only after they are resent, not when the peer reports them received, and a connection parked on the descriptor-pool wait list ignores the wake for a retransmission. |
+| resync below the base | A resync of a pull that waits for RNR redelivery, arriving after the request window's base has moved past it, counts as a duplicate, and the pull is redelivered later. The specification's resync table calls it a duplicate too. A resync-closed pull on a blocked ordered connection, and teardown of a closed entry still on the target RNR queue, have no test. |
+| area | The 256-connection build is 336,595 standard cells (`make synth`), under 400,000. The context store is 60,703, over its 60,000, because three ports (receive, transmit, configuration) see the whole context and five ports keep release buffers. The context is 1,843 bits against a budget of about 1,300. |
+| timing | Before placement every failing path runs through an unbuffered high-fanout driver (worst -24,064.89 ps on a RAM write mask in the receive processor at 256 connections). With those drivers disabled the worst slack is +136.20 ps at 256 connections and +153.16 ps at 2,048. Hold, the BC corner and placed timing have not run on the transport. |
 | layout | `make pnr` has not laid out any unit to sign-off (see `syn/README.rst`). The registers fail global routing from local congestion, and the timer wheel and rate port were stopped in the detailed router. The rate-update engine, scheduler and context store have not run. |
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot, with re-arms at about one per 4 cycles. At 2,944 in a level-1 slot the cascade falls behind (329 ns late). Its SRAM is about 0.78 Mbit against the plan's 0.6. |
+| grant order | Grants still follow each port's request order, so a port's acquire of a free connection waits behind its acquire of a held one (finding 2 of the review of the area change). Building it needs a lock-slot field on every port's acquire and grant and a grant capture by slot in every client. |
 | walk reservation | Walks do not reserve free-list and pool RAM steps before they acquire, from the review of the area change. The hold-bound assertion for back-to-back ACKs that free 8 or more descriptors is not written. |
-| waivers | Most RTL files switch off `UNUSEDSIGNAL` for whole ports, because whole contexts pass where a few fields are used. They go with the port views. |
+| error queue area | The error queue takes an entry from every source in one cycle in four banks of 16 rows, which uses 12 `fakeregfile_32x46` against 2 macros before. |
+| lint | The 256-connection wrapper of the scheduler (`syn/isz_tx_sched_c256.sv`) is not in `make lint`, because Verilator reports the unused upper connection bits of its list and rate-table addresses there. |
 | formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (see `doc/formal.rst`). The context store's lock ownership is not proved. |
 | coverage | `make coverage` runs outside CI (39 minutes with 2 workers) and was measured before this round of RTL changes. Coverage builds ran the unit tests and `dv/top/test_top.py` 3 % slower than plain builds, with the same results, but no whole CI run with them has been timed, so coverage is not yet in CI. Its line figure leaves out continuous assignments, and the generated reciprocal table is excluded. No test plan with cover points is written, so only the one cover property in `rtl/` is checked. |
 | mutants | `make mutants` runs the 13 rows of common, rue, loss, tx_sched and timer_wheel, and M31 is waived. The 15 rows of ctx_store, rx_proc and txn are not in CI while their RTL is restructured. Their last run, before the restructure, killed every row except M25, whose line had changed. The register rows M02 and M11 are killed by the top-level tests but are not in CI, because M02 takes 1,343 s, past the 900 s limit of a row. |
