@@ -27,6 +27,12 @@ EXCLUDED_FILES = {
                                 "lines count table entries read, not logic run",
     "rtl/isz_timer_wheel_store.sv": "six RAM wrapper instances and no statement, so it has no line "
                                     "or branch to count",
+    "rtl/isz_rx_ack.sv": "a package whose decide function isz_rx_proc calls, and Verilator counts "
+                         "no line or branch inside package functions, so the ACK decision is not "
+                         "measured",
+    "rtl/isz_rx_recv.sv": "a package whose decide function isz_rx_proc calls, and Verilator counts "
+                          "no line or branch inside package functions, so the receive decision is "
+                          "not measured",
 }
 
 # Lists whose files a unit owns, first match wins, the rest are top-level glue
