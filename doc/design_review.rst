@@ -368,9 +368,10 @@ sit in register-file macros. The changed plan was reviewed in the same way.
        ``test_receive_receive`` and ``test_ordered_receive_receive`` (two
        pushes reach one connection up to 8 cycles apart, in either order)
        and the tests of the other pairs of context ports. Victims are
-       exercised over all 2,048 connections by ``test_cache_thrash`` and by
-       ``test_cache_thrash_random`` and ``test_cache_thrash_no_probe``, both
-       known issues (pushes whose ACK was taken never complete)
+       exercised over all 2,048 connections by ``test_cache_thrash``,
+       ``test_cache_thrash_random`` and ``test_cache_thrash_no_probe``. The
+       256-connection run of ``test_cache_thrash_no_probe`` is a known
+       issue (two pulls make no progress)
    * - 2
      - The transmit port requests a connection held by a walk, then the
        connection an ACK just woke. With grants in port order the woken one

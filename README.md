@@ -104,8 +104,8 @@ configuration struct.
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 166 s | `make model` |
 | Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port and views, 3 acquires per run | no error, bounded grant | 1,562,714 states, 28 s, every grant within 16 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs | `make formal` |
-| Mutant rows of common, rue, loss, tx_sched and timer_wheel | every row killed or proved equivalent, at most two waived | 11 killed, 1 equivalent (M10, eqy), 1 waived (M31) | `make mutants` |
-| Line and branch coverage of the RTL, measured before this round of RTL changes | 90 % each | 97.6 % of lines, 97.4 % of branches | `make coverage` |
+| Mutant rows of common, rue, loss, tx_sched, timer_wheel, ctx_store, rx_proc and txn | every row killed or proved equivalent, at most two waived | 26 killed, 1 equivalent (M10, eqy), 1 waived (M31) | `make mutants` |
+| Line and branch coverage of the RTL, from the coverage builds of the CI test run | 90 % each | 97.5 % of lines, 97.6 % of branches, 3 of 3 cover properties hit; the receive and ACK decision packages are not measured | `make test coverage TEST_COVERAGE=1` |
 
 What each model leaves out is listed in `doc/models.rst`. The protocol model
 has one initiator and one target on one connection, a fault budget of two
@@ -141,5 +141,5 @@ module and do not fail `make test`.
 | error queue area | The error queue takes an entry from every source in one cycle in four banks of 16 rows, which uses 12 `fakeregfile_32x46` against 2 macros before. |
 | lint | The 256-connection wrapper of the scheduler (`syn/isz_tx_sched_c256.sv`) is not in `make lint`, because Verilator reports the unused upper connection bits of its list and rate-table addresses there. |
 | formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (see `doc/formal.rst`). The context store's lock ownership is not proved. |
-| coverage | `make coverage` runs outside CI (39 minutes with 2 workers) and was measured before this round of RTL changes. Coverage builds ran the unit tests and `dv/top/test_top.py` 3 % slower than plain builds, with the same results, but no whole CI run with them has been timed, so coverage is not yet in CI. Its line figure leaves out continuous assignments, and the generated reciprocal table is excluded. No test plan with cover points is written, so only the one cover property in `rtl/` is checked. |
-| mutants | `make mutants` runs the 13 rows of common, rue, loss, tx_sched and timer_wheel, and M31 is waived. The 15 rows of ctx_store, rx_proc and txn are not in CI while their RTL is restructured. Their last run, before the restructure, killed every row except M25, whose line had changed. The register rows M02 and M11 are killed by the top-level tests but are not in CI, because M02 takes 1,343 s, past the 900 s limit of a row. |
+| coverage | Coverage runs in CI from the coverage builds of `make test`. Verilator counts no line or branch inside package functions, so the receive and ACK decisions (`isz_rx_recv`, `isz_rx_ack`), which the receive processor calls as functions, are not measured. The line figure leaves out continuous assignments, and the generated reciprocal table is excluded. No test plan with cover points is written, so only the three cover properties in `rtl/` are checked. |
+| mutants | `make mutants` runs the 28 rows of common, rue, loss, tx_sched, timer_wheel, ctx_store, rx_proc and txn, and M31 is waived. The register rows M02 and M11 are killed by top-level tests but are not in CI, because M02 takes 1,343 s, past the 900 s limit per row. |
