@@ -34,24 +34,20 @@ can be outstanding at once.
      - Result
    * - ``protocol``
      - 2,533,662
-     - 166 s
+     - 82 s
      - No error, liveness holds
    * - ``protocol_outstanding``
      - 2,098,530
-     - 153 s
+     - 66 s
      - No error, liveness holds
    * - ``ctx_store``
      - 1,562,714
-     - 28 s
+     - 4 s
      - No error, every grant within 16 cycles
 
-The two protocol checks run at the same time, so the protocol model took
-166 s, and the whole run took 6.5 minutes with compilation. The
-``ctx_store`` row comes from a later run of that check alone, built and run
-the way ``model/run.sh`` does it, after the direct port, the views and the
-write stage were added to the model. Other jobs kept
-the machine's load average near 20 during that run, so expect shorter times
-on a quiet machine. More than half of a protocol check's time goes into
+The figures come from one run of ``make model`` after the direct port, the
+views and the write stage were added to the context-store model, while a CI
+run kept the machine busy. The two protocol checks run at the same time. More than half of a protocol check's time goes into
 proving the liveness property after the states have been explored.
 
 Protocol model
