@@ -105,7 +105,7 @@ configuration struct.
 | Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port and views, 3 acquires per run | no error, bounded grant | 1,562,714 states, 4 s, every grant within 16 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs | `make formal` |
 | Mutant rows of common, rue, loss, tx_sched, timer_wheel, ctx_store, rx_proc and txn | every row killed or proved equivalent, at most two waived | 26 killed, 1 equivalent (M10, eqy), 1 waived (M31) | `make mutants` |
-| Line and branch coverage of the RTL, from the coverage builds of the CI test run | 90 % each | 97.5 % of lines, 97.6 % of branches, 3 of 3 cover properties hit; the receive and ACK decision packages are not measured | `make test coverage TEST_COVERAGE=1` |
+| Line and branch coverage of the RTL, from the coverage builds of the CI test run | 90 % each | 97.6 % of lines, 97.7 % of branches, 3 of 3 cover properties hit; the receive and ACK decision packages are not measured | `make test coverage TEST_COVERAGE=1` |
 
 What each model leaves out is listed in `doc/models.rst`. The protocol model
 has one initiator and one target on one connection, a fault budget of two
