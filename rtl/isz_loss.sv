@@ -21,6 +21,7 @@ module isz_loss #(
     output logic                                              fire_ready,
     input  isz_pkg::conn_t                                    fire_conn,
     // Timer requests
+    input  isz_pkg::order_t                                   order,
     output logic                                              arm_valid,
     input  logic                                              arm_ready,
     output isz_pkg::arm_t                                     arm,
@@ -889,6 +890,7 @@ module isz_loss #(
 
   assign arm_push        = rel_valid && active && arm_want;
   assign reclaim_push    = rel_valid && active && failed;
+  assign arm_in.order    = order;
   assign arm_in.id       = {evt.conn, TK_RETX};
   assign arm_in.cancel   = arm_cancel;
   assign arm_in.deadline = arm_deadline;

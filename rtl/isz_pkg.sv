@@ -636,7 +636,14 @@ package isz_pkg;
     logic  ack;
   } wake_t;
 
+  // Timer requests carry the cycle count at which they were queued, so the requests of one
+  // timer reach the wheel in the order of the locks under which they were decided
+  localparam int ORDER_W = 16;
+
+  typedef logic [ORDER_W-1:0] order_t;
+
   typedef struct packed {
+    order_t    order;
     timer_id_t id;
     logic      cancel;
     time_t     deadline;

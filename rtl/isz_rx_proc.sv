@@ -54,6 +54,7 @@ module isz_rx_proc #(
     input  logic                                             wake_ready,
     output isz_pkg::wake_t                                   wake,
     // Timer requests
+    input  isz_pkg::order_t                                  order,
     output logic                                             arm_valid,
     input  logic                                             arm_ready,
     output isz_pkg::arm_t                                    arm,
@@ -896,10 +897,12 @@ module isz_rx_proc #(
     wake_in.conn     = d_conn;
     wake_in.ack      = d_first_act.wake_ack;
 
+    arm_in.order     = order;
     arm_in.id        = {d_conn, fu_skip ? TK_RETX : d_first_act.arm_kind};
     arm_in.cancel    = 1'b0;
     arm_in.deadline  = fu_skip ? now : d_first_act.arm_deadline;
 
+    reclaim_in.order    = order;
     reclaim_in.id       = {d_conn, TK_RECLAIM};
     reclaim_in.cancel   = 1'b0;
     reclaim_in.deadline = d_first_act.reclaim_deadline;
@@ -1008,8 +1011,12 @@ module isz_rx_proc #(
       .level  (reclaim_level)
   );
 
-  // Keep a stalled reclaim arm on the port until it is taken
-  assign pick_reclaim = reclaim_arm_valid && (!ack_arm_valid || reclaim_stalled);
+  // Offer the older head, and keep a stalled reclaim arm on the port until it is taken
+  order_t reclaim_gap;
+
+  assign reclaim_gap  = reclaim_arm.order - ack_arm.order;
+  assign pick_reclaim = reclaim_arm_valid &&
+      (!ack_arm_valid || reclaim_stalled || reclaim_gap[ORDER_W-1]);
   assign arm_valid    = ack_arm_valid || reclaim_arm_valid;
   assign arm          = pick_reclaim ? reclaim_arm : ack_arm;
 

@@ -49,6 +49,7 @@ isz_timer_wheel_update.sv
 isz_timer_wheel_cascade.sv
 isz_timer_wheel_fire.sv
 isz_timer_wheel.sv
+isz_timer_wheel_order.sv
 isz_rue_recip_rom.sv
 isz_rue_div.sv
 isz_rue.sv

@@ -293,52 +293,34 @@ module isz_transport #(
   logic      [NUM_ARM-1:0] arm_valid;
   logic      [NUM_ARM-1:0] arm_ready;
   arm_t      [NUM_ARM-1:0] arm;
-  logic      [NUM_ARM-1:0] arm_grant;
+  order_t                  arm_order;
   logic                    wheel_arm_valid;
   logic                    wheel_arm_ready;
-  arm_t                    wheel_arm;
+  timer_id_t               wheel_arm_id;
+  logic                    wheel_arm_cancel;
+  time_t                   wheel_arm_deadline;
   logic                    fire_valid;
   logic                    fire_ready;
   timer_id_t               fire_id;
   conn_t                   fire_conn;
   timer_kind_e             fire_kind;
 
-  logic      [NUM_ARM-1:0] arm_pick;
-  logic      [NUM_ARM-1:0] arm_held;
-  logic                    arm_stalled;
-
-  isz_rr_arb #(
+  // Merge the requests in the order they were queued
+  isz_timer_wheel_order #(
       .N(NUM_ARM)
-  ) u_arm_arb (
-      .clk    (clk),
-      .rst_n  (rst_sync_n),
-      .req    (arm_valid),
-      .gnt    (arm_pick),
-      .advance(wheel_arm_valid && wheel_arm_ready && arm_grant == arm_pick)
+  ) u_arm_order (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .order       (arm_order),
+      .req_valid   (arm_valid),
+      .req_ready   (arm_ready),
+      .req         (arm),
+      .arm_valid   (wheel_arm_valid),
+      .arm_ready   (wheel_arm_ready),
+      .arm_id      (wheel_arm_id),
+      .arm_cancel  (wheel_arm_cancel),
+      .arm_deadline(wheel_arm_deadline)
   );
-
-  // Keep the winner while the wheel stalls, because its input must hold still
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      arm_stalled <= 1'b0;
-      arm_held    <= '0;
-    end else begin
-      arm_stalled <= wheel_arm_valid && !wheel_arm_ready;
-      arm_held    <= arm_grant;
-    end
-  end
-
-  assign arm_grant = arm_stalled ? arm_held : arm_pick;
-
-  always_comb begin
-    wheel_arm = '0;
-    for (int a = 0; a < NUM_ARM; a++) begin
-      if (arm_grant[a]) wheel_arm = arm[a];
-    end
-  end
-
-  assign wheel_arm_valid = |arm_valid;
-  assign arm_ready       = wheel_arm_ready ? arm_grant : '0;
 
   isz_timer_wheel #(
       .CFG(CFG)
@@ -349,9 +331,9 @@ module isz_transport #(
       .now         (now_ns),
       .arm_valid   (wheel_arm_valid),
       .arm_ready   (wheel_arm_ready),
-      .arm_id      (wheel_arm.id),
-      .arm_cancel  (wheel_arm.cancel),
-      .arm_deadline(wheel_arm.deadline),
+      .arm_id      (wheel_arm_id),
+      .arm_cancel  (wheel_arm_cancel),
+      .arm_deadline(wheel_arm_deadline),
       .fire_valid  (fire_valid),
       .fire_ready  (fire_ready),
       .fire_id     (fire_id)
@@ -601,6 +583,7 @@ module isz_transport #(
       .desc_free_valid(desc_free_valid[1]),
       .desc_free_ready(desc_free_ready[1]),
       .desc_free_idx  (desc_free_idx[1]),
+      .order          (arm_order),
       .arm_valid      (arm_valid[2]),
       .arm_ready      (arm_ready[2]),
       .arm            (arm[2]),
@@ -668,6 +651,7 @@ module isz_transport #(
       .wake_valid     (wake_valid[0]),
       .wake_ready     (wake_ready[0]),
       .wake           (wake[0]),
+      .order          (arm_order),
       .arm_valid      (arm_valid[0]),
       .arm_ready      (arm_ready[0]),
       .arm            (arm[0]),
@@ -725,6 +709,7 @@ module isz_transport #(
       .fire_valid    (loss_fire_valid),
       .fire_ready    (loss_fire_ready),
       .fire_conn     (fire_conn),
+      .order         (arm_order),
       .arm_valid     (arm_valid[1]),
       .arm_ready     (arm_ready[1]),
       .arm           (arm[1]),
@@ -844,6 +829,7 @@ module isz_transport #(
       .ttt_req_wdata   (ttt_req_wdata[2]),
       .ttt_rsp_valid   (ttt_rsp_valid[2]),
       .ttt_rsp_rdata   (ttt_rsp_rdata[2]),
+      .order           (arm_order),
       .arm_valid       (arm_valid[3]),
       .arm_ready       (arm_ready[3]),
       .arm             (arm[3]),
@@ -924,9 +910,6 @@ module isz_transport #(
   a_no_tx_in_init : assert property (@(posedge clk)
     disable iff (!rst_n || !rst_sync_n || !reset_seen)
     !init_done |-> !tx_tvalid && !dlv_valid && !cpl_valid);
-  a_arm_held : assert property (@(posedge clk)
-    disable iff (!rst_n || !rst_sync_n || !reset_seen)
-    wheel_arm_valid && !wheel_arm_ready |=> wheel_arm_valid && $stable(wheel_arm));
   a_fire_routed : assert property (@(posedge clk)
     disable iff (!rst_n || !rst_sync_n || !reset_seen)
     fire_valid |-> $onehot({loss_fire_valid, txn_fire_valid, wake_valid[3]}));

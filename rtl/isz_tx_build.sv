@@ -662,6 +662,7 @@ module isz_tx_build #(
 
   // Timer and output pushes, with their slots reserved at acquire
   assign arm_push = w_valid && arm_pending;
+  assign arm_entry.order = '0;
   assign arm_entry.id = {w_conn, w.arm_rnr ? TK_RNR : TK_RETX};
   assign arm_entry.cancel = 1'b0;
   assign arm_entry.deadline = {

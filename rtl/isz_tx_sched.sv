@@ -55,6 +55,7 @@ module isz_tx_sched #(
     output isz_pkg::ttt_t                                    ttt_req_wdata,
     input  logic                                             ttt_rsp_valid,
     input  isz_pkg::ttt_t                                    ttt_rsp_rdata,
+    input  isz_pkg::order_t                                  order,
     output logic                                             arm_valid,
     input  logic                                             arm_ready,
     output isz_pkg::arm_t                                    arm,
@@ -390,6 +391,7 @@ module isz_tx_sched #(
   desc_t                       desc_write_data;
   logic                        arm_push;
   arm_t                        arm_entry;
+  arm_t                        arm_stamped;
   logic                        direct_valid;
   tx_beat_t                    direct_beat;
   logic                        paced_valid;
@@ -481,6 +483,12 @@ module isz_tx_sched #(
   assign ttt_write_accept  = ttt_write_valid && ttt_req_ready;
   assign ttt_read_accept   = ttt_read_valid && !ttt_write_valid && ttt_req_ready;
 
+  // Stamp the timer request as it is queued
+  always_comb begin
+    arm_stamped       = arm_entry;
+    arm_stamped.order = order;
+  end
+
   // Output buffers and timer requests
   isz_tx_out u_out (
       .clk             (clk),
@@ -499,7 +507,7 @@ module isz_tx_sched #(
       .settle_release  (settle_release),
       .settle_arm      (settle_arm),
       .arm_push        (arm_push),
-      .arm_entry       (arm_entry),
+      .arm_entry       (arm_stamped),
       .arm_valid       (arm_valid),
       .arm_ready       (arm_ready),
       .arm             (arm),

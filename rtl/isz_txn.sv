@@ -113,6 +113,7 @@ module isz_txn #(
     input  logic                                               desc_free_ready,
     output isz_pkg::pidx_t                                     desc_free_idx,
     // Timers
+    input  isz_pkg::order_t                                    order,
     output logic                                               arm_valid,
     input  logic                                               arm_ready,
     output isz_pkg::arm_t                                      arm,
@@ -436,6 +437,16 @@ module isz_txn #(
       .popped (wake_popped)
   );
 
+  // Stamp the timer requests as they are queued
+  arm_t [3:0] arm_stamped;
+
+  always_comb begin
+    for (int e = 0; e < 4; e++) begin
+      arm_stamped[e]       = arm_in[e];
+      arm_stamped[e].order = order;
+    end
+  end
+
   isz_txn_queue #(
       .T      (arm_t),
       .WRITERS(4),
@@ -444,7 +455,7 @@ module isz_txn #(
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(arm_in_valid),
-      .s_data (arm_in),
+      .s_data (arm_stamped),
       .m_valid(arm_valid),
       .m_ready(arm_ready),
       .m_data (arm),

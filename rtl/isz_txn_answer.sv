@@ -622,6 +622,7 @@ module isz_txn_answer #(
   assign wake_data.conn = p_lock.conn;
   assign wake_data.ack = p_wake_ack;
   assign arm_valid = finish && p_arm;
+  assign arm_data.order = '0;
   assign arm_data.id = {p_lock.conn, TK_RNR};
   assign arm_data.cancel = 1'b0;
   assign arm_data.deadline = p_arm_now ? now : deadline_of(p_dyn.due, now);

@@ -365,6 +365,7 @@ module isz_txn_request #(
   assign wake_data.ack     = 1'b0;
   assign cpl_valid         = finish && !release_active;
   assign arm_valid         = finish && release_arm;
+  assign arm_data.order    = '0;
   assign arm_data.id       = {release_job.req.conn, TK_RECLAIM};
   assign arm_data.cancel   = 1'b0;
   assign arm_data.deadline = release_deadline;

@@ -400,6 +400,7 @@ module isz_txn_rnr #(
   assign free_valid        = finish && free_owed;
   assign free_data         = entry_idx;
   assign arm_valid         = finish && candidate_valid;
+  assign arm_data.order    = '0;
   assign arm_data.id       = {conn, TK_RNR};
   assign arm_data.cancel   = 1'b0;
   assign arm_data.deadline = deadline_of(candidate_due, now);

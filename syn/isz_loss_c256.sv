@@ -13,6 +13,7 @@ module isz_loss_c256 (
     input logic fire_valid,
     output logic fire_ready,
     input isz_pkg::conn_t fire_conn,
+    input isz_pkg::order_t order,
     output logic arm_valid,
     input logic arm_ready,
     output isz_pkg::arm_t arm,

@@ -41,6 +41,7 @@ module isz_rx_proc_c256 (
     output logic                                             wake_valid,
     input  logic                                             wake_ready,
     output isz_pkg::wake_t                                   wake,
+    input  isz_pkg::order_t                                  order,
     output logic                                             arm_valid,
     input  logic                                             arm_ready,
     output isz_pkg::arm_t                                    arm,

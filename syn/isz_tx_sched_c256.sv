@@ -50,6 +50,7 @@ module isz_tx_sched_c256 (
     output isz_pkg::ttt_t                                    ttt_req_wdata,
     input  logic                                             ttt_rsp_valid,
     input  isz_pkg::ttt_t                                    ttt_rsp_rdata,
+    input  isz_pkg::order_t                                  order,
     output logic                                             arm_valid,
     input  logic                                             arm_ready,
     output isz_pkg::arm_t                                    arm,

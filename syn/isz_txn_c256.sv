@@ -96,6 +96,7 @@ module isz_txn_c256 (
     output logic                                            desc_free_valid,
     input  logic                                            desc_free_ready,
     output isz_pkg::pidx_t                                  desc_free_idx,
+    input  isz_pkg::order_t                                 order,
     output logic                                            arm_valid,
     input  logic                                            arm_ready,
     output isz_pkg::arm_t                                   arm,

@@ -114,6 +114,7 @@ module tb_loss #(
       .fire_valid(fire_valid),
       .fire_ready(fire_ready),
       .fire_conn(fire_conn),
+      .order('0),
       .arm_valid(arm_valid),
       .arm_ready(arm_ready),
       .arm(arm),

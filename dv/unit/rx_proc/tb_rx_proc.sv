@@ -146,6 +146,7 @@ module tb_rx_proc #(
       .wake_valid     (wake_valid),
       .wake_ready     (wake_ready),
       .wake           (wake),
+      .order          ('0),
       .arm_valid      (arm_valid),
       .arm_ready      (arm_ready),
       .arm            (arm),

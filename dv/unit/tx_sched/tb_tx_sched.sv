@@ -152,6 +152,7 @@ module tb_tx_sched #(
       .ttt_req_wdata   (ttt_req_wdata),
       .ttt_rsp_valid   (ttt_rsp_valid),
       .ttt_rsp_rdata   (ttt_rsp_rdata),
+      .order           ('0),
       .arm_valid       (arm_valid),
       .arm_ready       (arm_ready),
       .arm             (arm),
