@@ -61,12 +61,15 @@ module isz_tx_lists #(
   conn_t               data_op_conn;
   finish_e             data_op_outcome;
   t1_t                 data_op_due;
+  logic                data_op_kick;
   logic                ack_op_valid;
   conn_t               ack_op_conn;
   finish_e             ack_op_outcome;
-  // The ACK class is never put in the calendar, so ack_op_due is not read
+  // The ACK class is never put in the calendar or parked, so ack_op_due and ack_op_kick are
+  // not read
   // verilator lint_off UNUSEDSIGNAL
   t1_t                 ack_op_due;
+  logic                ack_op_kick;
   // verilator lint_on UNUSEDSIGNAL
   logic                data_claim;
   logic                ack_claim;
@@ -93,7 +96,8 @@ module isz_tx_lists #(
       .op_ready      (data_op_ready),
       .op_conn       (data_op_conn),
       .op_outcome    (data_op_outcome),
-      .op_due        (data_op_due)
+      .op_due        (data_op_due),
+      .op_kick       (data_op_kick)
   );
 
   isz_tx_member #(
@@ -118,7 +122,8 @@ module isz_tx_lists #(
       .op_ready      (1'b1),
       .op_conn       (ack_op_conn),
       .op_outcome    (ack_op_outcome),
-      .op_due        (ack_op_due)
+      .op_due        (ack_op_due),
+      .op_kick       (ack_op_kick)
   );
 
   assign lists_init_done = data_init_done && ack_init_done;
@@ -203,6 +208,56 @@ module isz_tx_lists #(
       .link_wdata (pool_req_link_wdata)
   );
 
+  // Track the pool list tails
+  conn_t pool_data_tail;
+  conn_t pool_req_tail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_data_tail <= '0;
+      pool_req_tail  <= '0;
+    end else begin
+      if (pool_data_append) pool_data_tail <= data_op_conn;
+      if (pool_req_append) pool_req_tail <= data_op_conn;
+    end
+  end
+
+  // A kick moves every waiter up to the tail of the moment, entries or not. The ones still
+  // short of an entry park again behind that tail, so the flush ends.
+  logic  kick;
+  logic  flush_data;
+  logic  flush_req;
+  conn_t flush_data_last;
+  conn_t flush_req_last;
+  logic  data_tail_leaving;
+  logic  req_tail_leaving;
+
+  assign kick              = data_op_valid && data_op_ready && data_op_kick;
+  assign data_tail_leaving = pool_data_pop && pool_data_head == pool_data_tail;
+  assign req_tail_leaving  = pool_req_pop && pool_req_head == pool_req_tail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_data      <= 1'b0;
+      flush_req       <= 1'b0;
+      flush_data_last <= '0;
+      flush_req_last  <= '0;
+    end else begin
+      if (kick && pool_data_valid && !data_tail_leaving) begin
+        flush_data      <= 1'b1;
+        flush_data_last <= pool_data_tail;
+      end else if (pool_data_pop && pool_data_head == flush_data_last) begin
+        flush_data <= 1'b0;
+      end
+      if (kick && pool_req_valid && !req_tail_leaving) begin
+        flush_req      <= 1'b1;
+        flush_req_last <= pool_req_tail;
+      end else if (pool_req_pop && pool_req_head == flush_req_last) begin
+        flush_req <= 1'b0;
+      end
+    end
+  end
+
   // Move pool waiters back one at a time while entries are free
   logic  move_valid;
   conn_t move_conn;
@@ -210,9 +265,9 @@ module isz_tx_lists #(
   logic  pool_pop;
 
   assign pool_pop = !ready_pop && !move_valid;
-  assign pool_data_pop = pool_pop && pool_data_valid && desc_level != '0;
+  assign pool_data_pop = pool_pop && pool_data_valid && (desc_level != '0 || flush_data);
   assign pool_req_pop  = pool_pop && !pool_data_pop && pool_req_valid &&
-                         desc_level > params.desc_req_reserve;
+                         (desc_level > params.desc_req_reserve || flush_req);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,7 +404,8 @@ module isz_tx_lists #(
   logic              data_append_one;
   conn_t             data_append_conn;
 
-  assign data_append_one  = move_take || (data_op_valid && data_op_ready && data_op_outcome != FIN_DROP);
+  assign data_append_one  = move_take || (data_op_valid && data_op_ready && !data_op_kick &&
+                                           data_op_outcome != FIN_DROP);
   assign data_append_conn = move_take ? move_conn : data_op_conn;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -366,7 +422,16 @@ module isz_tx_lists #(
 
   a_one_data_list :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      data_op_valid && data_op_ready |-> !on_data_list[data_op_conn[ADDR_W-1:0]]);
+      data_op_valid && data_op_ready && !data_op_kick |->
+      !on_data_list[data_op_conn[ADDR_W-1:0]]);
+
+  a_kick_only_drops :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      data_op_valid && data_op_kick |-> data_op_outcome == FIN_DROP);
+
+  a_flush_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (!flush_data || pool_data_valid) && (!flush_req || pool_req_valid));
 
   a_claim_from_data_list :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

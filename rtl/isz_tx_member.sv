@@ -27,7 +27,8 @@ module isz_tx_member #(
     input  logic                            op_ready,
     output isz_pkg::conn_t                  op_conn,
     output isz_tx_pkg::finish_e             op_outcome,
-    output isz_pkg::t1_t                    op_due
+    output isz_pkg::t1_t                    op_due,
+    output logic                            op_kick
 );
 
   import isz_pkg::*;
@@ -37,7 +38,17 @@ module isz_tx_member #(
     conn_t   conn;
     finish_e outcome;
     t1_t     due;
+    logic    kick;
   } op_t;
+
+  // A parked connection waits on a pool list. Kicked means that a wake has asked for the pool
+  // lists to be moved on past it.
+  typedef enum logic [1:0] {
+    M_NONE   = 2'd0,
+    M_QUEUED = 2'd1,
+    M_PARKED = 2'd2,
+    M_KICKED = 2'd3
+  } member_e;
 
   // Clear every entry after reset
   logic [ADDR_W:0] sweep_addr;
@@ -116,17 +127,17 @@ module isz_tx_member #(
     end
   end
 
-  // Membership RAM, one bit per connection
-  logic  ram_rdata;
-  logic  ram_we;
-  logic  ram_wdata;
-  conn_t ram_waddr;
-  logic  s1_write;
-  logic  s1_state_next;
+  // Membership RAM
+  logic    [1:0] ram_rdata;
+  logic          ram_we;
+  logic    [1:0] ram_wdata;
+  conn_t         ram_waddr;
+  logic          s1_write;
+  member_e       s1_state_next;
 
   isz_ram_1r1w #(
       .DEPTH(CONNS),
-      .WIDTH(1)
+      .WIDTH($bits(member_e))
   ) u_ram (
       .clk  (clk),
       .re   (s0_take),
@@ -139,19 +150,19 @@ module isz_tx_member #(
 
   assign ram_we    = !init_done || s1_write;
   assign ram_waddr = !init_done ? conn_t'(sweep_addr) : s1_conn;
-  assign ram_wdata = init_done && s1_state_next;
+  assign ram_wdata = init_done ? s1_state_next : M_NONE;
 
   // Forward the write of the previous operation
-  logic  forward_valid;
-  conn_t forward_conn;
-  logic  forward_state;
-  logic  s1_state;
+  logic    forward_valid;
+  conn_t   forward_conn;
+  member_e forward_state;
+  member_e s1_state;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       forward_valid <= 1'b0;
       forward_conn  <= '0;
-      forward_state <= 1'b0;
+      forward_state <= M_NONE;
     end else begin
       forward_valid <= s1_valid && s1_write;
       forward_conn  <= s1_conn;
@@ -159,13 +170,14 @@ module isz_tx_member #(
     end
   end
 
-  assign s1_state = forward_valid && forward_conn == s1_conn ? forward_state : ram_rdata;
+  assign s1_state = forward_valid && forward_conn == s1_conn ? forward_state : member_e'(ram_rdata);
 
   // Resolve the operation
   logic    [TAGS-1:0] s1_hit;
   logic               s1_rewake;
   finish_e            s1_final;
   logic               s1_push;
+  logic               s1_kick;
 
   always_comb begin
     for (int t = 0; t < TAGS; t++) s1_hit[t] = tag_busy[t] && tag_conn[t] == s1_conn;
@@ -173,27 +185,37 @@ module isz_tx_member #(
 
   assign s1_rewake = tag_rewake[s1_tag];
 
+  // A wake for a parked connection kicks the pool lists, because a retransmission it may now
+  // owe needs no new entry. The connection stays where it is until the lists move it.
   always_comb begin
     s1_final      = FIN_DROP;
     s1_write      = 1'b0;
     s1_state_next = s1_state;
     s1_push       = 1'b0;
+    s1_kick       = 1'b0;
     if (s1_valid && s1_finish) begin
       s1_final = s1_outcome;
       if (s1_rewake && (s1_outcome == FIN_DROP || s1_outcome == FIN_POOL_DATA ||
                         s1_outcome == FIN_POOL_REQ)) begin
         s1_final = FIN_REQUEUE;
       end
-      s1_push = s1_final != FIN_DROP;
-      if (s1_final == FIN_DROP) begin
-        s1_write      = 1'b1;
-        s1_state_next = 1'b0;
-      end
-    end else if (s1_valid && !s1_state) begin
+      s1_push  = s1_final != FIN_DROP;
+      s1_write = 1'b1;
+      case (s1_final)
+        FIN_DROP:                   s1_state_next = M_NONE;
+        FIN_POOL_DATA, FIN_POOL_REQ: s1_state_next = M_PARKED;
+        default:                    s1_state_next = M_QUEUED;
+      endcase
+    end else if (s1_valid && s1_state == M_NONE) begin
       s1_final      = FIN_REQUEUE;
       s1_write      = 1'b1;
-      s1_state_next = 1'b1;
+      s1_state_next = M_QUEUED;
       s1_push       = 1'b1;
+    end else if (s1_valid && s1_state == M_PARKED && s1_hit == '0) begin
+      s1_write      = 1'b1;
+      s1_state_next = M_KICKED;
+      s1_push       = 1'b1;
+      s1_kick       = 1'b1;
     end
   end
 
@@ -212,7 +234,7 @@ module isz_tx_member #(
       if (s1_valid && s1_finish) begin
         tag_busy[s1_tag]   <= 1'b0;
         tag_rewake[s1_tag] <= 1'b0;
-      end else if (s1_valid && s1_state) begin
+      end else if (s1_valid && s1_state != M_NONE) begin
         for (int t = 0; t < TAGS; t++) begin
           if (s1_hit[t]) tag_rewake[t] <= 1'b1;
         end
@@ -231,7 +253,7 @@ module isz_tx_member #(
       .rst_n  (rst_n),
       .s_valid(s1_push),
       .s_ready(out_ready),
-      .s_data ('{conn: s1_conn, outcome: s1_final, due: s1_due}),
+      .s_data ('{conn: s1_conn, outcome: s1_final, due: s1_due, kick: s1_kick}),
       .m_valid(op_valid),
       .m_ready(op_ready),
       .m_data (out_data),
@@ -241,6 +263,7 @@ module isz_tx_member #(
   assign op_conn    = out_data.conn;
   assign op_outcome = out_data.outcome;
   assign op_due     = out_data.due;
+  assign op_kick    = out_data.kick;
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random
@@ -262,7 +285,7 @@ module isz_tx_member #(
 
   a_in_service_is_queued :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      s1_valid && !s1_finish && s1_hit != '0 |-> s1_state);
+      s1_valid && !s1_finish && s1_hit != '0 |-> s1_state != M_NONE);
 
   a_claim_once_per_connection :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -1376,6 +1376,52 @@ async def pool_wait(dut):
 
 
 @cocotb.test()
+async def pool_wait_retransmit(dut):
+    """A connection parked for descriptors sends the retransmission it is woken for."""
+    bench = Bench(dut, seed=606, desc_free=2)
+    await bench.start()
+    await bench.wait_init()
+    conn = 12
+    ctx = bench.active_ctx(conn)
+    pushes = bench.queue_itt(conn, ctx, OP_PUSH, 6, bench.rng.randrange(PSN_MOD))
+    ctx["txn"]["push_q"] = bench.as_list(pushes)
+    bench.add_conn(conn, ctx)
+    bench.model.push_q[conn] = list(pushes)
+    bench.wake(conn, 0)
+    await bench.settle()
+    if bench.model.data_packets[conn] != 2:
+        bench.fail(f"{bench.model.data_packets[conn]} packets sent with 2 descriptors")
+    log("2 packets sent, the connection waits for a descriptor")
+
+    # Loss recovery finds the first packet lost and moves it to the retransmit list
+    head = bench.ctx[conn]["snd"]["send_order"]["head"]
+    record = bench.desc.get(head)
+    record["dyn"]["on_retx"] = 1
+    bench.desc.put(head, record)
+    bench.model.desc[head] = copy.deepcopy(record)
+    bench.model.send_order[conn].pop(0)
+    bench.model.retx[conn] = [head]
+
+    def lose_head(ctx):
+        snd = ctx["snd"]
+        snd["send_order"] = {"head": record["next"], "tail": snd["send_order"]["tail"], "valid": 1}
+        snd["retx"] = {"head": head, "tail": head, "valid": 1}
+
+    bench.modify(conn, lose_head)
+    await bench.run(20)
+    bench.wake(conn, 0, source=2)
+    log(f"descriptor {head} moved to the retransmit list, waking as loss recovery does")
+    await bench.settle()
+    if bench.model.retx[conn] or bench.model.data_packets[conn] != 3:
+        bench.fail(f"retransmission not sent: retx {bench.model.retx[conn]}, "
+                   f"{bench.model.data_packets[conn]} packets")
+    else:
+        log("retransmission sent while new data still waits for the pool")
+    bench.check_final()
+    bench.finish("pool_wait_retransmit")
+
+
+@cocotb.test()
 async def reset_in_traffic(dut):
     """A reset in mid-traffic clears membership, lists and rate table."""
     bench = Bench(dut, seed=606)
