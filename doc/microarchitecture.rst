@@ -398,6 +398,18 @@ Transmit event (``isz_tx_sched``)
    window or cwnd blocked (set ``tx_blocked`` and drop) and pool blocked
    (pool-wait list of the class).
 
+   Each class keeps a membership state for every connection in a RAM
+   (``isz_tx_member``). A wake queues a connection that is NONE and sets the
+   re-wake flag of one in service. A pool-blocked connection is PARKED on a
+   pool-wait list, and waiters normally leave that list only as entries are
+   freed. A wake for a PARKED connection kicks the lists instead of being
+   ignored, because a retransmission that loss recovery has just queued
+   needs no new entry. A kick moves every waiter of both pool-wait lists up
+   to their tails at that moment to the ready list, entries or not, and the
+   connection becomes KICKED, so later wakes leave it alone. A waiter that
+   still finds no entry parks again behind those tails, so the move ends.
+   Every event writes the state again when it finishes.
+
    The transmit port's view (``isz_tx_pkg::tx_view_t``) is the whole
    context, because the decision reads every segment: the set-up window in
    CC, the peer's bases and received bitmap in PEER for the windows, and
@@ -743,6 +755,9 @@ fire walk takes the level-0 slots that have passed.
      - Pointer, pace and priority of the cascade walk
    * - ``isz_timer_wheel_fire``
      - Walk of the detached level-0 lists, fire FIFO
+   * - ``isz_timer_wheel_order``
+     - Merge of the four units' request queues in front of the wheel, in
+       ``isz_transport``
 
 Every RAM is an ``isz_ram_1r1w``, and every one of 1,024 bits or more is
 mapped to macros. The sizes are those of the default configuration.
@@ -784,6 +799,22 @@ Only the fire walk writes the mark RAM, and the update pipeline writes all
 the others. The fire walk's copies are written one cycle after the update
 pipeline's own, from registers, so the wide write nets of the two copies
 have separate drivers.
+
+Request order
+   The arms and cancels of one timer can come from different units, each
+   decided under its own lock of the connection, and they must reach the
+   wheel in the order of those locks. A cancel from loss recovery that
+   overtook the scheduler's next arm would leave packets in flight with no
+   timer. Every unit therefore queues a request no later than the release
+   of the lock it was decided under, and stamps it with the cycle count of
+   ``isz_timer_wheel_order`` (``arm_t.order``). The merge passes the oldest
+   of the four queue heads, the lower source on a tie, so the wheel takes
+   requests in the order they were queued. This holds because every queue
+   shows a request in the cycle after its push, and two requests of one
+   timer are a lock handoff apart, so they never tie. The stamps are 16
+   bits and compared modulo 2\ :sup:`16`, and an assertion checks that no
+   request waits half that range. The receive processor has two queues of
+   its own and offers the older head in the same way.
 
 Update pipeline
    Stage 1 reads the timer and decides, and stage 2 reads the slot head and
