@@ -79,6 +79,34 @@ module isz_timer_wheel_order #(
   a_arm_held : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       arm_valid && !arm_ready |=> arm_valid && $stable({arm_id, arm_cancel, arm_deadline}));
 
+  // Check that the wheel takes the requests in stamp order
+  order_t picked_order;
+  order_t taken_order;
+  order_t taken_gap;
+  logic   taken_before;
+
+  always_comb begin
+    picked_order = '0;
+    for (int r = 0; r < N; r++) begin
+      if (pick[r]) picked_order = req[r].order;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_before <= 1'b0;
+      taken_order  <= '0;
+    end else if (arm_valid && arm_ready) begin
+      taken_before <= 1'b1;
+      taken_order  <= picked_order;
+    end
+  end
+
+  assign taken_gap = picked_order - taken_order;
+
+  a_taken_in_order : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      arm_valid && arm_ready && taken_before |-> !taken_gap[ORDER_W-1]);
+
   // The stamps compare correctly while every waiting request is younger than half their range
   for (genvar r = 0; r < N; r++) begin : g_age
     order_t age;
