@@ -79,10 +79,12 @@ module isz_timer_wheel_order #(
   a_arm_held : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       arm_valid && !arm_ready |=> arm_valid && $stable({arm_id, arm_cancel, arm_deadline}));
 
-  // Check that the wheel takes the requests in stamp order
+  // Check that the wheel takes the requests in stamp order. The last take is forgotten once it
+  // is half the stamp range old, because its stamp no longer compares after that.
   order_t picked_order;
   order_t taken_order;
   order_t taken_gap;
+  order_t taken_age;
   logic   taken_before;
 
   always_comb begin
@@ -99,10 +101,13 @@ module isz_timer_wheel_order #(
     end else if (arm_valid && arm_ready) begin
       taken_before <= 1'b1;
       taken_order  <= picked_order;
+    end else if (taken_age[ORDER_W-1]) begin
+      taken_before <= 1'b0;
     end
   end
 
   assign taken_gap = picked_order - taken_order;
+  assign taken_age = order - taken_order;
 
   a_taken_in_order : assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       arm_valid && arm_ready && taken_before |-> !taken_gap[ORDER_W-1]);
