@@ -28,7 +28,6 @@ warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext
 
 P = Package("isz_pkg.sv", "isz_rue_pkg.sv")
 T = P.types
-E = P.enums
 
 CYCLE_NS = 4
 CONNS = int(os.environ.get("REGS_CONNS", "256"))
@@ -42,7 +41,6 @@ STATE_NAMES = {IDLE: "IDLE", ACTIVE: "ACTIVE", RECLAIMING: "RECLAIMING", ERROR: 
 
 # Segments of ctx_t in seg_mask_t bit order
 SEGMENTS = ["ctl", "snd", "peer", "rwin", "rcv", "txn", "cc"]
-ALL_SEGMENTS = (1 << len(SEGMENTS)) - 1
 
 # Staging registers and the field each one holds
 STAGING = {
@@ -81,7 +79,7 @@ RUE_FIELDS = {
 }
 RUE_SPARE = [0x0314, 0x0318, 0x0380, 0x03FC]
 
-# Error-queue entry words
+# Error-queue sources
 ERRQ_SOURCES = 4
 
 
@@ -549,7 +547,7 @@ async def check_registers(bench, expect, text):
         assert got == value, f"{text}: {name} reads {got:#010x}, expected {value:#010x}"
 
 
-def reset_values():
+def reset_words():
     return {r.name: r.reset for r in read_write_registers()}
 
 
@@ -608,7 +606,7 @@ async def issue(bench, opcode, conn, staged, text):
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
-async def reset_values_test(dut):
+async def reset_values(dut):
     """Reset values of every register, the parameter outputs, and the wait for init_done."""
     bench = Bench(dut, seed=1)
     defines = header_defines()
@@ -649,7 +647,7 @@ async def reset_values_test(dut):
     for offset in RUE_SPARE:
         value, resp = await bench.read(offset)
         assert resp == OKAY and value == 0, f"rate-update word {offset:#06x}: {value:#x} {resp}"
-    bench.check_param_outputs(reset_values(), "after reset")
+    bench.check_param_outputs(reset_words(), "after reset")
     assert int(dut.irq.value) == 0, "irq high after reset"
     cocotb.log.info("%d registers and the parameter outputs hold their reset values", len(regs))
 
@@ -662,17 +660,17 @@ async def reset_values_test(dut):
     for r in regs:
         value = await bench.read_ok(r.offset, r.name)
         assert value == r.reset, f"{r.name}: reads {value:#010x} after the second reset"
-    bench.check_param_outputs(reset_values(), "after the second reset")
+    bench.check_param_outputs(reset_words(), "after the second reset")
     cocotb.log.info("a second reset returns every register to its reset value")
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
-async def read_write_test(dut):
+async def read_write(dut):
     """Write and read back every staging and parameter register, whole and by byte lane."""
     bench = Bench(dut, seed=3)
     await bench.start()
     rng = random.Random(4)
-    values = reset_values()
+    values = reset_words()
     for r in read_write_registers():
         patterns = [0xFFFFFFFF, 0, 0xA5A5A5A5, 0x5A5A5A5A, rng.getrandbits(32), rng.getrandbits(32)]
         for pattern in patterns:
@@ -708,18 +706,18 @@ async def read_write_test(dut):
         value, read_resp = await bench.read(offset)
         assert resp == OKAY and read_resp == OKAY and value == 0, (
             f"rate-update word {offset:#06x}: write {resp}, reads {value:#x} ({read_resp})")
-    await check_registers(bench, reset_values(), "after the spare rate-update words")
+    await check_registers(bench, reset_words(), "after the spare rate-update words")
     cocotb.log.info("spare rate-update words read zero and ignore writes")
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
-async def write_decode_test(dut):
+async def write_decode(dut):
     """A write to one register leaves every other register unchanged."""
     bench = Bench(dut, seed=5)
     await bench.start()
     rng = random.Random(6)
     regs = read_write_registers()
-    expect = reset_values()
+    expect = reset_words()
 
     # Write each register with a value of its own, then read all of them
     for r in regs:
@@ -767,7 +765,7 @@ async def write_decode_test(dut):
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
-async def handshake_test(dut):
+async def handshakes(dut):
     """AW and W in either order or together, with B and R held, and a read beside a write."""
     bench = Bench(dut, seed=7)
     await bench.start(master=False)
@@ -825,14 +823,14 @@ async def handshake_test(dut):
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
-async def random_access_test(dut):
+async def random_access(dut):
     """Random accesses through the bus master under random back-pressure on every channel."""
     bench = Bench(dut, seed=9)
     await bench.start()
     bench.set_backpressure(0.4)
     rng = random.Random(10)
     regs = read_write_registers()
-    expect = reset_values()
+    expect = reset_words()
     for step in range(1500):
         r = rng.choice(regs)
         if rng.random() < 0.5:
@@ -862,7 +860,7 @@ async def random_access_test(dut):
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
-async def status_test(dut):
+async def status_and_counters(dut):
     """Read-only registers, write-only registers, counters, pool levels and CNT_CLEAR."""
     bench = Bench(dut, seed=11)
     await bench.start()
@@ -938,7 +936,7 @@ def entry_words(entry):
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
-async def error_queue_test(dut):
+async def error_queue(dut):
     """Error-queue count, head, POP, IRQ_ENABLE and the write-one-to-clear OVERFLOW."""
     bench = Bench(dut, seed=13)
     await bench.start()
@@ -1019,7 +1017,7 @@ async def error_queue_test(dut):
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
-async def command_test(dut):
+async def commands(dut):
     """Set-up, modify, teardown and read commands with their staged fields, refusals included."""
     bench = Bench(dut, seed=15)
     await bench.start()
@@ -1120,7 +1118,7 @@ async def command_test(dut):
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
-async def command_busy_test(dut):
+async def command_busy(dut):
     """BUSY while a command waits for its grant, and no other write taken meanwhile."""
     bench = Bench(dut, seed=17)
     await bench.start()
