@@ -981,6 +981,10 @@ async def error_queue(dut):
     assert count == reg.ERRQ_DEPTH, f"ERRQ_COUNT reads {count} after the overflow"
     control = await bench.read_ok(reg.ERRQ_CTRL)
     assert control == reg.ERRQ_IRQ_ENABLE | reg.ERRQ_OVERFLOW, f"ERRQ_CTRL reads {control:#x} after overflow"
+    await bench.write_bytes(reg.ERRQ_CTRL + 1, [0xFF, 0xFF, 0xFF])
+    control = await bench.read_ok(reg.ERRQ_CTRL)
+    assert control == reg.ERRQ_IRQ_ENABLE | reg.ERRQ_OVERFLOW, (
+        f"ERRQ_CTRL reads {control:#x} after a write with lane 0 clear")
     await bench.write_ok(reg.ERRQ_CTRL, reg.ERRQ_IRQ_ENABLE)
     control = await bench.read_ok(reg.ERRQ_CTRL)
     assert control == reg.ERRQ_IRQ_ENABLE | reg.ERRQ_OVERFLOW, (
@@ -1163,6 +1167,23 @@ async def command_busy(dut):
         assert await bench.read_ok(reg.CMD_PEER) == 0x1234, "held CMD_PEER write lost"
         await bench.write_ok(reg.CMD_PEER, 0)
     cocotb.log.info("commands finished and the held writes taken after them")
+
+    # Queue a second command behind a held one, which waits and is not refused
+    bench.ctx[6] = random_ctx(rng, IDLE, gen=9)
+    bench.hold_acquire = True
+    first = cocotb.start_soon(bench.write(reg.COMMAND, reg.OPCODE_READ | conn << 16))
+    await ClockCycles(dut.clk, 10)
+    second = cocotb.start_soon(bench.write(reg.COMMAND, reg.OPCODE_SETUP | 6 << 16))
+    await ClockCycles(dut.clk, 30)
+    assert not first.done() and not second.done(), "a command completed while its acquire was held"
+    bench.hold_acquire = False
+    assert await first == OKAY, "first command returned an error"
+    assert await second == OKAY, "second command, queued behind the first, returned an error"
+    value = await bench.read_ok(reg.COMMAND, "COMMAND")
+    assert value == reg.OPCODE_SETUP | 6 << 16, f"COMMAND reads {value:#010x} after both commands"
+    assert unpack_ctx(bench.ctx[6])["ctl"]["state"] == ACTIVE, "queued set-up did not take effect"
+    assert [c for _, c in bench.acquires[-2:]] == [conn, 6], f"acquires {bench.acquires[-2:]}"
+    cocotb.log.info("a command queued behind a held one waits and is accepted")
 
 
 # Build and run at the layout and the default connection count
