@@ -398,8 +398,8 @@ Transmit event (``isz_tx_sched``)
    window or cwnd blocked (set ``tx_blocked`` and drop) and pool blocked
    (pool-wait list of the class).
 
-   The transmit port's view (``isz_tx_pkg::tx_view_t``) is the whole
-   context, because the decision reads every segment: the set-up window in
+   The transmit port's view is the whole context (``isz_pkg::ctx_t``),
+   because the decision reads every segment: the set-up window in
    CC, the peer's bases and received bitmap in PEER for the windows, and
    RCV and RWIN for ACKs and NACKs. At the grant ``isz_tx_decide`` keeps
    the fields an event uses, with the window sums already worked out, in
@@ -626,8 +626,8 @@ output slots.
 Grants arrive in acquire order and fill eight grant slots in turn. Each
 grant is written to two RAMs, one with the fields that place the packet
 (``rx_place_t``: RWIN, the three peer bases and ``srtt``) and one with the
-whole view. Every segment is read, so the receive view (``rx_view_t``) is
-the whole context. No other copy of a granted view is kept until stage C has
+whole view. Every segment is read, so the receive view is the whole
+context (``isz_pkg::ctx_t``). No other copy of a granted view is kept until stage C has
 decided, and stage D then holds the changed view until the release.
 
 .. list-table::

@@ -13,7 +13,7 @@ package isz_rx_ack;
       // The window position of the class is for data packets
       input  isz_rx_pkg::rx_cls_t  cls,
       // verilator lint_on UNUSEDSIGNAL
-      input  isz_rx_pkg::rx_view_t ctx,
+      input  isz_pkg::ctx_t ctx,
       // Stamps take the low 32 bits of the time
       // verilator lint_off UNUSEDSIGNAL
       input  isz_pkg::time_t       now,

@@ -6,44 +6,6 @@ package isz_rx_pkg;
 
   localparam int TTT_LINKS = 4;
 
-  // Receive port view. Every segment is read, so the view holds them all.
-  typedef struct packed {
-    ctx_cc_t   cc;
-    ctx_txn_t  txn;
-    ctx_rcv_t  rcv;
-    ctx_rwin_t rwin;
-    ctx_peer_t peer;
-    ctx_snd_t  snd;
-    ctx_ctl_t  ctl;
-  } rx_view_t;
-
-  // Take the view segments of a context
-  function automatic rx_view_t rx_view_pack(ctx_t ctx);
-    rx_view_t view;
-    view.cc   = ctx.cc;
-    view.txn  = ctx.txn;
-    view.rcv  = ctx.rcv;
-    view.rwin = ctx.rwin;
-    view.peer = ctx.peer;
-    view.snd  = ctx.snd;
-    view.ctl  = ctx.ctl;
-    return view;
-  endfunction
-
-  // Place the view segments in a context
-  function automatic ctx_t rx_view_expand(rx_view_t view);
-    ctx_t ctx;
-    ctx      = '0;
-    ctx.cc   = view.cc;
-    ctx.txn  = view.txn;
-    ctx.rcv  = view.rcv;
-    ctx.rwin = view.rwin;
-    ctx.peer = view.peer;
-    ctx.snd  = view.snd;
-    ctx.ctl  = view.ctl;
-    return ctx;
-  endfunction
-
   // Output slots an event may fill
   typedef struct packed {
     logic dlv;
@@ -159,7 +121,7 @@ package isz_rx_pkg;
 
   // Everything one event changes
   typedef struct packed {
-    rx_view_t                  ctx;
+    ctx_t                      ctx;
     seg_mask_t                 mask;
     ttt_write_t                ttt_entry;
     ttt_link_t [TTT_LINKS-1:0] ttt_links;

@@ -24,11 +24,11 @@ module isz_rx_proc #(
     output isz_pkg::conn_t                                   acq_conn,
     input  logic                                             gnt_valid,
     input  isz_pkg::conn_t                                   gnt_conn,
-    input  isz_rx_pkg::rx_view_t                             gnt_ctx,
+    input  isz_pkg::ctx_t                                    gnt_ctx,
     output logic                                             rel_valid,
     output isz_pkg::conn_t                                   rel_conn,
     output isz_pkg::seg_mask_t                               rel_mask,
-    output isz_rx_pkg::rx_view_t                             rel_ctx,
+    output isz_pkg::ctx_t                                    rel_ctx,
     // Deliveries and completions
     output logic                                             rxd_valid,
     output dlv_t                                             rxd,
@@ -240,7 +240,7 @@ module isz_rx_proc #(
   rx_place_t                    place_bypass;
   logic                         place_hit;
   logic [$bits(rx_place_t)-1:0] place_word;
-  logic [ $bits(rx_view_t)-1:0] c_view_word;
+  logic [    $bits(ctx_t)-1:0] c_view_word;
 
   assign gnt_place.rwin          = gnt_ctx.rwin;
   assign gnt_place.peer_rcv_base = gnt_ctx.peer.rcv_base;
@@ -277,7 +277,7 @@ module isz_rx_proc #(
 
   isz_ram_1r1w #(
       .DEPTH         (SLOTS),
-      .WIDTH         ($bits(rx_view_t)),
+      .WIDTH         ($bits(ctx_t)),
       .MACRO_MIN_BITS(1024)
   ) u_slot_views (
       .clk  (clk),
@@ -568,13 +568,13 @@ module isz_rx_proc #(
   );
 
   // Decide the event
-  rx_view_t c_ctx;
+  ctx_t c_ctx;
   rx_act_t recv_act;
   rx_act_t ack_act;
   rx_act_t c_act;
   logic    c_is_ack;
 
-  assign c_ctx      = rx_view_t'(c_view_word);
+  assign c_ctx      = ctx_t'(c_view_word);
   assign c_itt_need = c_cls.itt_read && c_cls.itt_in_range;
   assign c_ttt_need = c_cls.ttt_read;
   assign c_is_ack   = c_evt.ptype == PT_BACK || c_evt.ptype == PT_EACK || c_evt.ptype == PT_NACK;
@@ -768,7 +768,7 @@ module isz_rx_proc #(
   assign ttt_free_idx = d_act.ttt_free_idx;
 
   // Advance the receive windows on release
-  rx_view_t release_ctx;
+  ctx_t release_ctx;
   psn_t rcv_base;
   psn_t ack_base;
   psn_t req_base;

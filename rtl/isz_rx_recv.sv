@@ -13,7 +13,7 @@ package isz_rx_recv;
       // The base differences and RTT terms of the class are for ACKs
       input  isz_rx_pkg::rx_cls_t                     cls,
       // verilator lint_on UNUSEDSIGNAL
-      input  isz_rx_pkg::rx_view_t                    ctx,
+      input  isz_pkg::ctx_t                           ctx,
       // Stamps take the low 32 bits of the time, and two parameters apply here
       // verilator lint_off UNUSEDSIGNAL
       input  isz_pkg::time_t                          now,

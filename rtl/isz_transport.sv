@@ -617,12 +617,6 @@ module isz_transport #(
   );
 
   // Receive processor
-  isz_rx_pkg::rx_view_t rx_gnt_view;
-  isz_rx_pkg::rx_view_t rx_rel_view;
-
-  assign rx_gnt_view      = isz_rx_pkg::rx_view_pack(gnt_ctx[PORT_RX]);
-  assign rel_ctx[PORT_RX] = isz_rx_pkg::rx_view_expand(rx_rel_view);
-
   isz_rx_proc #(
       .CFG  (CFG),
       .dlv_t(dlv_t),
@@ -644,11 +638,11 @@ module isz_transport #(
       .acq_conn       (acq_conn[PORT_RX]),
       .gnt_valid      (gnt_valid[PORT_RX]),
       .gnt_conn       (gnt_conn[PORT_RX]),
-      .gnt_ctx        (rx_gnt_view),
+      .gnt_ctx        (gnt_ctx[PORT_RX]),
       .rel_valid      (rel_valid[PORT_RX]),
       .rel_conn       (rel_conn[PORT_RX]),
       .rel_mask       (rel_mask[PORT_RX]),
-      .rel_ctx        (rx_rel_view),
+      .rel_ctx        (rel_ctx[PORT_RX]),
       .rxd_valid      (rxd_valid),
       .rxd            (rxd),
       .rxd_credit     (rxd_credit),
@@ -790,8 +784,6 @@ module isz_transport #(
   assign cw_req_ctx          = isz_loss_pkg::timer_ctx(timer_cw_ctx);
 
   // Transmit scheduler
-  isz_tx_pkg::tx_view_t tx_rel_ctx;
-
   isz_tx_sched #(
       .CFG(CFG)
   ) u_tx_sched (
@@ -811,11 +803,11 @@ module isz_transport #(
       .acq_conn        (acq_conn[PORT_TX]),
       .gnt_valid       (gnt_valid[PORT_TX]),
       .gnt_conn        (gnt_conn[PORT_TX]),
-      .gnt_ctx         (isz_tx_pkg::tx_view(gnt_ctx[PORT_TX])),
+      .gnt_ctx         (gnt_ctx[PORT_TX]),
       .rel_valid       (rel_valid[PORT_TX]),
       .rel_conn        (rel_conn[PORT_TX]),
       .rel_mask        (rel_mask[PORT_TX]),
-      .rel_ctx         (tx_rel_ctx),
+      .rel_ctx         (rel_ctx[PORT_TX]),
       .desc_alloc_valid(desc_alloc_valid),
       .desc_alloc_ready(desc_alloc_ready),
       .desc_alloc_idx  (desc_alloc_idx),
@@ -857,7 +849,6 @@ module isz_transport #(
       .errq            (errq[3])
   );
 
-  assign rel_ctx[PORT_TX] = isz_tx_pkg::tx_ctx(tx_rel_ctx);
 
   // Registers, error queue and connection commands
   isz_regs #(

@@ -54,7 +54,7 @@ module isz_tx_build #(
     output logic                                              rel_valid,
     output isz_pkg::conn_t                                    rel_conn,
     output isz_pkg::seg_mask_t                                rel_mask,
-    output isz_tx_pkg::tx_view_t                              rel_ctx,
+    output isz_pkg::ctx_t                                     rel_ctx,
     output logic                                              finish_valid,
     input  logic                                              finish_ready,
     output logic                                              finish_ack,

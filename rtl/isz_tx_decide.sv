@@ -27,7 +27,7 @@ module isz_tx_decide #(
     output isz_pkg::conn_t                               acq_conn,
     input  logic                                         gnt_valid,
     input  isz_pkg::conn_t                               gnt_conn,
-    input  isz_tx_pkg::tx_view_t                         gnt_ctx,
+    input  isz_pkg::ctx_t                                gnt_ctx,
     output logic                                         rate_read_valid,
     output isz_pkg::conn_t                               rate_read_conn,
     input  isz_tx_pkg::rate_t                            rate_read,
@@ -91,7 +91,7 @@ module isz_tx_decide #(
   // segment of view only the bases and the received bitmap are read, and the congestion
   // segment is read at the grant.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic event_ctx_t take_ctx(tx_view_t view);
+  function automatic event_ctx_t take_ctx(ctx_t view);
     // verilator lint_on UNUSEDSIGNAL
     event_ctx_t taken;
     taken.ctl           = view.ctl;

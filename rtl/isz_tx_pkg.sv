@@ -137,43 +137,4 @@ package isz_tx_pkg;
     t1_t  earliest;
   } depart_t;
 
-  // Transmit port view of the context. The decision reads every segment: the set-up window in
-  // the congestion segment, the peer's bases and received bitmap for the windows, and the
-  // receive state for ACKs and NACKs.
-  typedef struct packed {
-    ctx_cc_t   cc;
-    ctx_txn_t  txn;
-    ctx_rcv_t  rcv;
-    ctx_rwin_t rwin;
-    ctx_peer_t peer;
-    ctx_snd_t  snd;
-    ctx_ctl_t  ctl;
-  } tx_view_t;
-
-  // Take the view from a whole context
-  function automatic tx_view_t tx_view(ctx_t ctx);
-    tx_view_t view;
-    view.cc   = ctx.cc;
-    view.txn  = ctx.txn;
-    view.rcv  = ctx.rcv;
-    view.rwin = ctx.rwin;
-    view.peer = ctx.peer;
-    view.snd  = ctx.snd;
-    view.ctl  = ctx.ctl;
-    return view;
-  endfunction
-
-  // Place the view in a whole context
-  function automatic ctx_t tx_ctx(tx_view_t view);
-    ctx_t ctx;
-    ctx.cc   = view.cc;
-    ctx.txn  = view.txn;
-    ctx.rcv  = view.rcv;
-    ctx.rwin = view.rwin;
-    ctx.peer = view.peer;
-    ctx.snd  = view.snd;
-    ctx.ctl  = view.ctl;
-    return ctx;
-  endfunction
-
 endpackage

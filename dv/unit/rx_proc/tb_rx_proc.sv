@@ -97,12 +97,6 @@ module tb_rx_proc #(
       wheel_slot_ns: isz_pkg::CFG_DEFAULT.wheel_slot_ns
   };
 
-  isz_rx_pkg::rx_view_t gnt_view;
-  isz_rx_pkg::rx_view_t rel_view;
-
-  assign gnt_view = isz_rx_pkg::rx_view_pack(gnt_ctx);
-  assign rel_ctx  = isz_rx_pkg::rx_view_expand(rel_view);
-
   isz_rx_proc #(
       .CFG(CFG)
   ) u_dut (
@@ -122,11 +116,11 @@ module tb_rx_proc #(
       .acq_conn       (acq_conn),
       .gnt_valid      (gnt_valid),
       .gnt_conn       (gnt_conn),
-      .gnt_ctx        (gnt_view),
+      .gnt_ctx        (gnt_ctx),
       .rel_valid      (rel_valid),
       .rel_conn       (rel_conn),
       .rel_mask       (rel_mask),
-      .rel_ctx        (rel_view),
+      .rel_ctx        (rel_ctx),
       .rxd_valid      (rxd_valid),
       .rxd            (rxd),
       .rxd_credit     (rxd_credit),

@@ -95,11 +95,6 @@ module tb_tx_sched #(
   assign width_params = $bits(isz_pkg::params_t);
   assign width_res    = $bits(isz_rue_pkg::rue_res_t);
 
-  // Release view of the transmit port, widened to a whole context for the test
-  isz_tx_pkg::tx_view_t rel_view;
-
-  assign rel_ctx = isz_tx_pkg::tx_ctx(rel_view);
-
   isz_tx_sched #(
       .CFG(CFG)
   ) u_dut (
@@ -119,11 +114,11 @@ module tb_tx_sched #(
       .acq_conn        (acq_conn),
       .gnt_valid       (gnt_valid),
       .gnt_conn        (gnt_conn),
-      .gnt_ctx         (isz_tx_pkg::tx_view(gnt_ctx)),
+      .gnt_ctx         (gnt_ctx),
       .rel_valid       (rel_valid),
       .rel_conn        (rel_conn),
       .rel_mask        (rel_mask),
-      .rel_ctx         (rel_view),
+      .rel_ctx         (rel_ctx),
       .desc_alloc_valid(desc_alloc_valid),
       .desc_alloc_ready(desc_alloc_ready),
       .desc_alloc_idx  (desc_alloc_idx),
