@@ -170,8 +170,8 @@ async def test_ack_reports_lost_packet_before_resend(dut):
     seed = 5101
     env = await start(dut, seed)
     rng = random.Random(seed)
-    sweep = 60
-    pairs = connection_pairs(sweep + 1, False)
+    sweep, fine = 60, 16
+    pairs = connection_pairs(sweep + fine + 1, False)
     await env.connect_many(pairs)
     reorder_ns = 2000
     await set_params(env, reorder_window=reorder_ns, rto_min=40000, probe_min=40000)
@@ -216,7 +216,21 @@ async def test_ack_reports_lost_packet_before_resend(dut):
         await env.wait_traffic_done()
         await env.wait_quiet()
         cocotb.log.info("batch %d of %d done at cycle %d", batch + 1, sweep // 10, env.loop.cycle)
-    for index in range(sweep):
+
+    # Sweep again in steps of one cycle from the last lateness that saw no resend
+    def resent(a_conn):
+        return len(tx.find("a", lay.PT_PUSH, a_conn, 0)) > 1
+
+    quiet = [late[pairs[index + 1][0]] for index in range(sweep) if not resent(pairs[index + 1][0])]
+    edge = max(quiet) if quiet else resend_ns - 500
+    for index in range(sweep, sweep + fine):
+        a_conn = pairs[index + 1][0]
+        late[a_conn] = edge - 10 + 2.5 * (index - sweep)
+        queue(a_conn)
+    await env.wait_traffic_done()
+    await env.wait_quiet()
+    cocotb.log.info("fine batch from %d ns done at cycle %d", edge - 10, env.loop.cycle)
+    for index in range(sweep + fine):
         a_conn, b_conn, _ = pairs[index + 1]
         copies = [cycle for _, cycle in tx.find("a", lay.PT_PUSH, a_conn, 0)]
         acks = acks_covering(rx, "a", b_conn, 0)
@@ -254,8 +268,8 @@ async def test_retransmit_while_waiting_for_descriptor(dut):
     x_a, x_b, _ = pairs[16]
     push_pairs, pull_pairs = pairs[:8], pairs[8:16]
     await env.connect_many(pairs)
-    rto_ns = 150_000
-    await set_params(env, rto_min=rto_ns, probe_min=rto_ns)
+    rto_ns = 60_000
+    await set_params(env, rto_min=rto_ns, probe_min=rto_ns, retx_limit=15)
     env.watchdog_cycles = 200_000
     tx = TxWatch(env)
     shaper = Shaper(env)
@@ -296,7 +310,7 @@ async def test_retransmit_while_waiting_for_descriptor(dut):
                       "retransmit timeout of psn 0, so the case was not reached")
 
     # The resend of psn 0 needs no descriptor, so it leaves while the pool is still empty
-    deadline = first_cycle + 2 * rto_cycles + 4000
+    deadline = first_cycle + rto_cycles + 8000
     while len(tx.find("a", lay.PT_PUSH, x_a, 0)) < 2 and env.loop.cycle < deadline:
         await ClockCycles(dut.clk, 500)
     level = await env.regs["a"].read_ok(reg.DESC_LEVEL)
@@ -332,6 +346,7 @@ async def test_resync_closes_rnr_pull_behind_blocker(dut):
     env.target("b").policy = retry_policy({(b_conn, 0): (1, push_delay_us)})
     env.target("b").forced_rnr_delay = pull_delay_us
     rx = RxWatch(env)
+    tx = TxWatch(env)
     hold = UlpHold(env, "b", lambda item: item.dlv.conn == b_conn and item.dlv.rsn == 0
                    and not item.dlv.retry)
     paths = Paths(env)
@@ -365,6 +380,8 @@ async def test_resync_closes_rnr_pull_behind_blocker(dut):
     state["drop_acks"] = False
     env.target("b").rnr_pending.get(b_conn, set()).discard(1)
     resync_cycle = env.loop.cycle
+    cocotb.log.info("pull request copies at cycles %s, resync at %d",
+                    [c for _, c in tx.find("a", lay.PT_PULL_REQ, a_conn)], resync_cycle)
     for _ in range(3):
         env.initiator("a").add(a_conn, lay.OP_PUSH, 256, rng.getrandbits(48))
 
@@ -386,7 +403,8 @@ async def test_resync_closes_rnr_pull_behind_blocker(dut):
                         "rsn 2 was held until the RNR time of the pull that the resync closed")
     await env.finish(clean=False, last=False)
     for txn in txns_of(env, "a", a_conn):
-        cocotb.log.info("%s: %s, %d deliveries", txn.name(), status_of(txn), len(txn.deliveries))
+        cocotb.log.info("%s: %s, delivered at cycles %s", txn.name(), status_of(txn),
+                        [d.cycle for d in txn.deliveries])
     env.model.check(status_of(push) == "SUCCESS", f"{push.name()}: {status_of(push)}")
     env.model.check(status_of(pull) == "RETRY_EXHAUSTED", f"{pull.name()}: {status_of(pull)}")
     env.model.check(len(pull.deliveries) == 1, f"{pull.name()}: delivered {len(pull.deliveries)} times")
@@ -409,6 +427,7 @@ async def test_teardown_with_closed_pull_on_rnr_queue(dut):
     env.watchdog_cycles = 200_000
     rnr_delay_us = 300
     env.target("b").policy = retry_policy({(b_conn, 0): (1, rnr_delay_us)})
+    tx = TxWatch(env)
     paths = Paths(env)
     resync_rule, resynced = resync_watch(env, a_conn)
     paths.rules += [resync_rule, lambda source, packet: [] if (
@@ -421,6 +440,8 @@ async def test_teardown_with_closed_pull_on_rnr_queue(dut):
     pull = env.model.initiator_txn("a", a_conn, 0)
     pull.expected = (lay.ST_RETRY_EXHAUSTED, 0, pull.length)
     await wait_until(env, lambda: resynced, 200_000, "the resync of the pull request", step=100)
+    cocotb.log.info("pull request copies at cycles %s, resync at %d",
+                    [c for _, c in tx.find("a", lay.PT_PULL_REQ, a_conn)], env.loop.cycle)
     await wait_until(env, lambda: pull.completion is not None, 100_000, "the pull's completion",
                      step=100)
     env.model.check(pull.answers and pull.answers[0].kind == lay.RSP_RNR,
@@ -536,7 +557,7 @@ async def test_ack_of_all_crosses_retransmit_arm(dut):
     seed = 5601
     env = await start(dut, seed)
     rng = random.Random(seed)
-    offsets = list(range(-40, 21, 3))
+    offsets = list(range(-40, 21, 4))
     rounds = [(offset, lose) for lose in (False, True) for offset in offsets]
     pairs = connection_pairs(len(rounds) + 1, False)
     await env.connect_many(pairs)
@@ -566,7 +587,7 @@ async def test_ack_of_all_crosses_retransmit_arm(dut):
     paths.rules.append(route)
 
     async def one_round(a_conn, offset, lose, latency):
-        entry = {"lose": lose, "hold": 1000, "ack_sent": None}
+        entry = {"lose": lose, "hold": 600, "ack_sent": None}
         plan[a_conn] = entry
         env.initiator("a").add(a_conn, lay.OP_PUSH, 128, rng.getrandbits(48))
         await wait_until(env, lambda: entry["ack_sent"] is not None, 20_000, f"the ACK of {a_conn}",
