@@ -495,12 +495,13 @@ async def test_rnr_receipts_of_two_psns_second_retry_lost(dut):
     seed = 5501
     env = await start(dut, seed)
     rng = random.Random(seed)
-    cases = [(48, False, 1), (49, False, 2), (50, True, 1), (51, True, 2)]
-    pairs = [(a, peer_of(a), ordered) for a, ordered, _ in cases]
+    cases = [(48, False, 1, True), (49, False, 2, True), (50, True, 1, True), (51, True, 2, True),
+             (52, False, 2, False), (53, True, 2, False), (54, False, 3, True)]
+    pairs = [(a, peer_of(a), ordered) for a, ordered, _, _ in cases]
     await env.connect_many(pairs)
     await set_params(env, rto_min=8000, probe_min=5000, lost_nack_timeout=12000)
     plan = {}
-    for (a_conn, ordered, times), (_, b_conn, _) in zip(cases, pairs):
+    for (a_conn, ordered, times, _), (_, b_conn, _) in zip(cases, pairs):
         plan[(b_conn, 0)] = (times, 1)
         plan[(b_conn, 1)] = (times, 1)
     env.target("b").policy = retry_policy(plan)
@@ -508,7 +509,7 @@ async def test_rnr_receipts_of_two_psns_second_retry_lost(dut):
     tx = TxWatch(env)
     rx = RxWatch(env)
     paths = Paths(env)
-    a_conns = {a for a, _, _ in pairs}
+    a_conns = {a for a, _, _, lose in cases if lose}
     dropped = []
 
     def lose_second_retry(source, packet):
@@ -520,19 +521,24 @@ async def test_rnr_receipts_of_two_psns_second_retry_lost(dut):
         return None
 
     paths.rules.append(lose_second_retry)
-    for a_conn in a_conns:
+    for a_conn, _, _ in pairs:
         for _ in range(4):
             env.initiator("a").add(a_conn, lay.OP_PUSH, 512, rng.getrandbits(48))
     await env.finish(clean=False, last=False)
     cocotb.log.info("retries lost: %s", dropped)
-    for (a_conn, ordered, times), (_, b_conn, _) in zip(cases, pairs):
+    for (a_conn, ordered, times, lose), (_, b_conn, _) in zip(cases, pairs):
         txns = txns_of(env, "a", a_conn)
         nacks = [(p.header.psn, p.header.attempt, cycle) for p, _, cycle in rx.find("a", lay.PT_NACK, b_conn)
                  if p.header.nack_kind == lay.NK_RNR]
         pushes = [(p.header.psn, p.header.attempt, cycle) for p, cycle in tx.find("a", lay.PT_PUSH, a_conn)]
-        cocotb.log.info("a:%d %s, RNR %d times: RNR NACKs taken (psn, attempt, cycle) %s; pushes "
-                        "sent %s", a_conn, "ordered" if ordered else "unordered", times, nacks, pushes)
-        env.model.check((a_conn, 1) in dropped, f"a:{a_conn}: the retry of rsn 1 was never lost")
+        receipts = [(p.header.retry_psn, p.header.retry_attempt, cycle) for p, _, cycle in
+                    rx.find("a", lay.PT_BACK, b_conn) + rx.find("a", lay.PT_EACK, b_conn)
+                    if p.header.retry_valid]
+        cocotb.log.info("a:%d %s, RNR %d times, retry of rsn 1 lost %s: RNR NACKs taken (psn, "
+                        "attempt, cycle) %s; retry receipts taken %s; pushes sent %s", a_conn,
+                        "ordered" if ordered else "unordered", times, lose, nacks, receipts, pushes)
+        env.model.check(not lose or (a_conn, 1) in dropped, f"a:{a_conn}: the retry of rsn 1 was "
+                        "never lost")
         env.model.check(not tx.find("a", lay.PT_RESYNC, a_conn), f"a:{a_conn}: resync sent")
         for txn in txns:
             env.model.check(status_of(txn) == "SUCCESS", f"{txn.name()}: {status_of(txn)}")
@@ -540,11 +546,14 @@ async def test_rnr_receipts_of_two_psns_second_retry_lost(dut):
             env.model.check(len(txn.deliveries) == rnr + 1, f"{txn.name()}: delivered "
                             f"{len(txn.deliveries)} times after {rnr} RNR answers")
 
-        # A NACK of an attempt frees its copy, so that copy is never sent again
-        for psn, attempt, cycle in nacks:
-            again = [c for p, a, c in pushes if p == psn and a == attempt and c > cycle + FREE_MARGIN]
-            env.model.check(not again, f"a:{a_conn}: psn {psn} attempt {attempt} sent again at "
-                            f"cycles {again}, after its RNR NACK was taken at cycle {cycle}")
+        # A NACK or receipt of an attempt frees the copies up to it, so none is sent again
+        for text, named in (("RNR NACK", nacks), ("retry receipt", receipts)):
+            for psn, attempt, cycle in named:
+                again = [(a, c) for p, a, c in pushes
+                         if p == psn and 0 < a <= attempt and c > cycle + FREE_MARGIN]
+                env.model.check(not again, f"a:{a_conn}: psn {psn} copies (attempt, cycle) {again} "
+                                f"sent after the {text} of attempt {attempt} was taken at cycle "
+                                f"{cycle}")
     env.model.assert_clean()
 
 
@@ -557,7 +566,7 @@ async def test_ack_of_all_crosses_retransmit_arm(dut):
     seed = 5601
     env = await start(dut, seed)
     rng = random.Random(seed)
-    offsets = list(range(-40, 21, 4))
+    offsets = list(range(-72, 5, 4))
     rounds = [(offset, lose) for lose in (False, True) for offset in offsets]
     pairs = connection_pairs(len(rounds) + 1, False)
     await env.connect_many(pairs)
