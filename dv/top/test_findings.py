@@ -380,8 +380,16 @@ async def test_resync_closes_rnr_pull_behind_blocker(dut):
     state["drop_acks"] = False
     env.target("b").rnr_pending.get(b_conn, set()).discard(1)
     resync_cycle = env.loop.cycle
-    cocotb.log.info("pull request copies at cycles %s, resync at %d",
-                    [c for _, c in tx.find("a", lay.PT_PULL_REQ, a_conn)], resync_cycle)
+    copies = [c for _, c in tx.find("a", lay.PT_PULL_REQ, a_conn)]
+    cocotb.log.info("pull request copies at cycles %s, resync at %d", copies, resync_cycle)
+
+    # Each resend comes within the doubled timeout, taken here as twice the push's ACK delay
+    timeout_cycles = int(2 * 2500 / 2.5)
+    for index, (earlier, later) in enumerate(zip(copies, copies[1:] + [resync_cycle])):
+        bound = (2 << index) * max(timeout_cycles, int(4000 / 2.5)) + 400
+        env.model.check(later - earlier <= bound, f"copy {index + 1} of the pull request resent "
+                        f"{later - earlier} cycles after copy {index} at cycle {earlier}, past the "
+                        f"doubled retransmit timeout of {bound} cycles")
     for _ in range(3):
         env.initiator("a").add(a_conn, lay.OP_PUSH, 256, rng.getrandbits(48))
 
