@@ -584,23 +584,24 @@ async def test_ack_of_all_crosses_retransmit_arm(dut):
     tx = TxWatch(env)
     rx = RxWatch(env)
     paths = Paths(env)
+    peer_of_b = {b: a for a, b, _ in pairs}
     plan = {}
 
     def route(source, packet):
+        """Hold the round's first ACK of psn 0, and lose the first psn 1 when the round asks."""
         h = packet.header
-        entry = plan.get(h.src_conn if source == "a" else None)
         if source == "b" and packet.is_ack():
             entry = plan.get(peer_of_b.get(h.src_conn))
-            if entry is not None and entry.get("hold") and lay.seq_before(0, h.rcv_base):
+            if entry is not None and entry["hold"] and lay.seq_before(0, h.rcv_base):
                 entry["ack_sent"] = env.loop.cycle
                 return [entry["hold"] * 2.5]
             return None
-        if entry is not None and packet.ptype == lay.PT_PUSH and h.psn == 1 and entry["lose"]:
-            if len(tx.find("a", lay.PT_PUSH, h.src_conn, 1)) == 1:
-                return []
+        entry = plan.get(h.src_conn) if source == "a" else None
+        if (entry is not None and entry["lose"] and packet.ptype == lay.PT_PUSH and h.psn == 1
+                and len(tx.find("a", lay.PT_PUSH, h.src_conn, 1)) == 1):
+            return []
         return None
 
-    peer_of_b = {b: a for a, b, _ in pairs}
     paths.rules.append(route)
 
     async def one_round(a_conn, offset, lose, latency):
