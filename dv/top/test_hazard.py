@@ -892,6 +892,73 @@ async def thrash(dut, seed, quiet_loss_timers, every_connection=True):
     env.model.assert_clean()
 
 
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_order_wait_pull_hold(dut):
+    """Two pull requests of an ordered connection that the network swaps behind a late push."""
+    seed = 3303
+    env = Environment(dut, CFG, seed, pair=True,
+                      impairments=Impairments(delay_ns=(NETWORK_NS, NETWORK_NS)))
+    env.watchdog_cycles = 40_000
+    env.recorder = Recorder(env)
+    await env.start()
+    await env.connect(A_CONN, B_CONN, ordered=True)
+    for name in env.names:
+        await env.regs[name].write_ok(reg.RTO_MIN, ORDER_HOLD_NS)
+        await env.regs[name].write_ok(reg.PROBE_MIN, QUIET_LOSS_NS)
+        await env.regs[name].write_ok(reg.LOST_NACK_TIMEOUT, QUIET_LOSS_NS)
+        await env.regs[name].write_ok(reg.REORDER_WINDOW, QUIET_LOSS_NS)
+
+    # Delay B's first copies so A takes RSN 2, then RSN 1, then the push of RSN 0
+    first_copies = set()
+
+    def shape(source, packet):
+        h = packet.header
+        if source != "b" or h.src_conn != B_CONN or packet.is_ack():
+            return None
+        key = (packet.ptype, h.psn)
+        if key in first_copies:
+            return None
+        first_copies.add(key)
+        return [SWAP_DELAYS_NS.get((packet.ptype, h.rsn), NETWORK_NS)]
+
+    env.feed.shape = shape
+    rng = random.Random(seed)
+    start = env.loop.cycle
+    for op in (lay.OP_PUSH, lay.OP_PULL, lay.OP_PULL):
+        env.initiator("b").add(B_CONN, op, 256, rng.getrandbits(48))
+    await env.finish(clean=True, last=False)
+
+    # Check the refusal of RSN 1 and its resend after the hold
+    recorder = env.recorder
+    requests = [(c, p.header.rsn) for c, p in recorder.taken_by("a", (lay.PT_PULL_REQ,), start)]
+    refusals = [(c, p) for c, p in recorder.taken_by("b", (lay.PT_NACK,), start)
+                if p.header.nack_kind == lay.NK_ORDER_WAIT]
+    cocotb.log.info("A took pull requests (cycle, rsn) %s, B took %d order-wait NACKs", requests,
+                    len(refusals))
+    env.model.require(len(refusals) == 1 and refusals[0][1].header.rsn == 1,
+                      f"order-wait NACKs taken by B: {[p.describe() for _, p in refusals]}")
+    nack_cycle = refusals[0][0]
+    resends = [c for c, p in recorder.sent_by("b", lay.PT_PULL_REQ, nack_cycle)
+               if p.header.rsn == 1]
+    env.model.require(resends, "B never resent the refused pull request")
+    waited = resends[0] - nack_cycle
+    cocotb.log.info("B resent RSN 1 %d cycles after the NACK, hold %d cycles", waited,
+                    ORDER_HOLD_NS / CYCLE_NS)
+    env.model.check(waited >= ORDER_HOLD_NS / CYCLE_NS,
+                    f"resent {waited} cycles after the NACK, before the hold ended")
+    env.model.check(waited <= 2 * ORDER_HOLD_NS / CYCLE_NS,
+                    f"resent {waited} cycles after the NACK, twice the hold")
+    for name, index, expected in (("a", reg.CNT_RX_DROP_ORDER, 1), ("b", reg.CNT_RETRANSMIT, 1)):
+        value = (await env.regs[name].counters())[index]
+        env.model.check(value == expected, f"{name}: {reg.COUNTER_NAMES[index]} reads {value}, "
+                        f"expected {expected}")
+    for txn in env.model.transactions:
+        env.model.check(txn.completion.status == lay.ST_SUCCESS and len(txn.deliveries) == 1,
+                        f"{txn.name()}: {lay.STATUS_NAMES[txn.completion.status]}, "
+                        f"{len(txn.deliveries)} deliveries")
+    env.model.assert_clean()
+
+
 async def log_open_connections(env, limit=2):
     """Log both ends of the connections of open transactions and the packets they exchanged."""
     for txn in env.model.open_transactions()[:limit]:
@@ -918,12 +985,17 @@ THRASH_RANDOM_REQUESTS = 3000
 # Loss timers far past a wave of the thrash run
 QUIET_LOSS_NS = 1_000_000
 
+# Order-wait hold (rto_min_ns) and the first-copy delays that swap B's two pull requests
+ORDER_HOLD_NS = 20_000
+SWAP_DELAYS_NS = {(lay.PT_PUSH, 0): 3000, (lay.PT_PULL_REQ, 1): 1500, (lay.PT_PULL_REQ, 2): 100}
+
 
 # Pytest entries
 
 KNOWN_ISSUES = {
-    "test_cache_thrash_no_probe": "at 256 connections two pulls of b:20 (rsn 5 and 6) make no "
-                                  "progress for 41,000 cycles with the loss timers at 1 ms",
+    "test_cache_thrash_no_probe": "at 256 connections the network swaps two pull requests of "
+                                  "ordered b:20, and the refused one is resent after rto_min_ns "
+                                  "(1 ms), past the watchdog and the no-resend check",
 }
 
 
@@ -936,7 +1008,8 @@ def known(name):
 # The thrash runs at 256 connections too, which reproduces its failures in a minute
 PAIR_TESTS = [known(f"test_{first}_{second}") for first, second in PAIRS] + [
     known(f"test_ordered_{first}_{second}") for first, second in ORDERED_PAIRS] + [
-    known("test_psn_wrap_edge_loss"), known("test_cache_thrash_no_probe")]
+    known("test_psn_wrap_edge_loss"), known("test_cache_thrash_no_probe"),
+    known("test_order_wait_pull_hold")]
 
 
 @pytest.mark.parametrize("testcase", PAIR_TESTS)
