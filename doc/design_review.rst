@@ -371,7 +371,7 @@ sit in register-file macros. The changed plan was reviewed in the same way.
        exercised over all 2,048 connections by ``test_cache_thrash``,
        ``test_cache_thrash_random`` and ``test_cache_thrash_no_probe``. The
        256-connection run of ``test_cache_thrash_no_probe`` is a known
-       issue (two pulls make no progress)
+       issue (a pull request refused for order waits 1 ms for its resend)
    * - 2
      - The transmit port requests a connection held by a walk, then the
        connection an ACK just woke. With grants in port order the woken one

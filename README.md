@@ -127,7 +127,7 @@ module and do not fail `make test`.
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
 | tail-loss probe | The probe timer of the specification (resend the most recently sent packet after max(`probe_min_ns`, 2 x smoothed RTT) without an ACK) is not built in `isz_loss`. Only RACK and the retransmit timeout resend. |
 | spurious resends | Before a connection's first RTT sample, RACK judges against a RACK time of zero, so a packet sent in the half of the 32-bit range below a wrap counts as lost one reorder window after it leaves. Leaving RACK out until the first sample made `test_retransmit_limit` stall, because no probe timer stands in, so `loss_no_rack_sample` in `dv/unit/loss` stays an expected failure. |
-| cache thrash | `test_cache_thrash_no_probe` (`dv/top/test_hazard.py`) fails at 256 connections after the area changes were merged: two pulls of b:20 make no progress for 41,000 cycles with the loss timers at 1 ms. It passed with the fix for skipped ACK follow-ups before that merge. |
+| cache thrash | `test_cache_thrash_no_probe` (`dv/top/test_hazard.py`) fails at 256 connections. The network swaps two pull requests of the ordered connection b:20 while an earlier push is still on its way, so A holds the later request and refuses the earlier one with `NK_ORDER_WAIT`. As specified, B resends the refused copy `rto_min_ns` after the NACK, and the test sets that to 1 ms, so the pulls wait past the 41,000-cycle watchdog and the resend fails the check that nothing is resent. With the watchdog raised past 1 ms the run ends at cycle 428,457 with that one resend, and every other check passes. The RTL follows the specification here (`test_order_wait_pull_hold` checks the refusal and the hold), and the test's expectation is still open. |
 | timer arms | Found by reading the RTL, not simulated: the immediate retransmit arm that replaces a skipped ACK follow-up can be overwritten by a later arm of a walk already in progress for the connection, and a cancel from loss recovery and an arm from the scheduler reach the wheel through different arbiter inputs, so they may cross. |
 | RNR retry receipt | A receipt overwritten by another PSN's before loss recovery reaches an attempt-n descriptor leaves that descriptor to be resent until the peer reports the PSN acknowledged. An order-wait NACK for a copy already on the retransmit list does not hold it. Both were found by reading the RTL and are not simulated. |
 | loss recovery, read | Found by reading the RTL, not simulated: descriptors on the retransmit list are freed only after they are resent, not when the peer reports them received, and a connection parked on the descriptor-pool wait list ignores the wake for a retransmission. |
