@@ -224,7 +224,9 @@ needed a fix.
      - The refused copy is answered with an order-wait NACK, which resets
        its retransmit count and delays the next resend without a rate cut.
        A refused resync is handled the same way.
-     - test_review ``test_ordered_loss_behind_rnr``
+     - test_review ``test_ordered_loss_behind_rnr``, and dv/top/test_hazard.py
+       ``test_order_wait_pull_hold`` (a pull request swapped by the network
+       is refused and resent ``rto_min_ns`` after its NACK)
 
 Review of the landed RTL
 ------------------------
