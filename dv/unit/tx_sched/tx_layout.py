@@ -136,7 +136,7 @@ RUE_RES = Struct(("conn", CONN_W), ("gen", 8), ("state", 128), ("cwnd", 24), ("p
                  ("paced", 1))
 CWND_ONE = 1 << 16
 
-ARM = Struct(("id", CONN_W + 2), ("cancel", 1), ("deadline", 64))
+ARM = Struct(("order", 16), ("id", CONN_W + 2), ("cancel", 1), ("deadline", 64))
 ERRQ = Struct(("code", 4), ("conn", CONN_W), ("psn", 24), ("rsn", 24), ("stamp", 32))
 
 # Enumerations

@@ -147,7 +147,7 @@ DLV = Struct([("conn", CONN_W), ("op", 1), ("rsn", 24), ("psn", 24), ("length", 
 CPL = Struct([("conn", CONN_W), ("op", 1), ("tag", 16), ("rsn", 24), ("status", 3),
               ("code", 8), ("length", 13)])
 WAKE = Struct([("conn", CONN_W), ("ack", 1)])
-ARM = Struct([("id", CONN_W + 2), ("cancel", 1), ("deadline", TIME_W)])
+ARM = Struct([("order", 16), ("id", CONN_W + 2), ("cancel", 1), ("deadline", TIME_W)])
 
 PARAMS = Struct([
     ("ack_count", 8), ("ack_timeout_ns", 24), ("reorder_window_ns", 24), ("rto_min_ns", 24),
