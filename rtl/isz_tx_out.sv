@@ -45,7 +45,7 @@ module isz_tx_out (
   localparam int ARM_W = $clog2(ARM_DEPTH + 1);
   localparam int COUNT_W = 8;
 
-  // Direct and release queues
+  // Direct queue and release buffer
   logic                      direct_ready;
   logic                      direct_head_valid;
   tx_beat_t                  direct_head;
@@ -53,7 +53,10 @@ module isz_tx_out (
   logic                      direct_pop;
   logic                      release_ready;
   logic                      release_head_valid;
+  // The connection and interval of release_head are used inside the release buffer only
+  // verilator lint_off UNUSEDSIGNAL
   tx_paced_t                 release_head;
+  // verilator lint_on UNUSEDSIGNAL
   logic      [RELEASE_W-1:0] release_level;
   logic                      release_pop;
 
@@ -73,20 +76,22 @@ module isz_tx_out (
       .level  (direct_level)
   );
 
-  isz_fifo_ram #(
-      .T             (tx_paced_t),
-      .DEPTH         (RELEASE_DEPTH),
-      .MACRO_MIN_BITS(MACRO_MIN_BITS)
-  ) u_release (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(paced_valid),
-      .s_ready(release_ready),
-      .s_data (paced_beat),
-      .m_valid(release_head_valid),
-      .m_ready(release_pop),
-      .m_data (release_head),
-      .level  (release_level)
+  isz_tx_release u_release (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now_low        (now[T1_W-1:0]),
+      .paced_valid    (paced_valid),
+      .paced_ready    (release_ready),
+      .paced_beat     (paced_beat),
+      .level          (release_level),
+      .head_valid     (release_head_valid),
+      .head_pop       (release_pop),
+      .head           (release_head),
+      .depart_valid   (depart_valid),
+      .depart_conn    (depart_conn),
+      .depart_earliest(depart_earliest),
+      .gap_conn       (gap_conn),
+      .gap            (gap)
   );
 
   // Timer requests
@@ -145,50 +150,6 @@ module isz_tx_out (
                             release_used + COUNT_W'(1) <= COUNT_W'(RELEASE_DEPTH) &&
                             arm_used + COUNT_W'(1) <= COUNT_W'(ARM_DEPTH);
 
-  // Hold each paced header until one interval after the connection's
-  // previous paced header went on the stream, which is the cycle after its
-  // pop. The gap entry read for the head arrives a cycle later, so a new head
-  // waits one cycle. An entry further ahead than PACE_AHEAD_W bits is left
-  // over from long ago and is ignored.
-  logic    depart_pending;
-  conn_t   depart_pending_conn;
-  pace_t   depart_pending_interval;
-  logic    release_checked;
-  logic    gap_bypass;
-  t1_t     gap_bypass_earliest;
-  depart_t gap_now;
-  t1_t     gap_ahead;
-  logic    gap_open;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      depart_pending  <= 1'b0;
-      release_checked <= 1'b0;
-      gap_bypass      <= 1'b0;
-    end else begin
-      depart_pending  <= release_pop;
-      release_checked <= release_head_valid && !release_pop;
-      gap_bypass      <= depart_valid && depart_conn == gap_conn;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (release_pop) begin
-      depart_pending_conn     <= release_head.conn;
-      depart_pending_interval <= release_head.interval;
-    end
-    gap_bypass_earliest <= depart_earliest;
-  end
-
-  assign depart_valid    = depart_pending;
-  assign depart_conn     = depart_pending_conn;
-  assign depart_earliest = now[T1_W-1:0] + t1_t'(depart_pending_interval);
-  assign gap_conn        = release_head.conn;
-  assign gap_now         = gap_bypass ? depart_t'{valid: 1'b1, earliest: gap_bypass_earliest} : gap;
-  assign gap_ahead       = gap_now.earliest - now[T1_W-1:0];
-  assign gap_open        = !gap_now.valid || gap_ahead == '0 ||
-                           gap_ahead[T1_W-1:PACE_AHEAD_W] != '0;
-
   // Pick due paced headers first, never inside a two-beat packet
   logic     in_packet;
   logic     release_due;
@@ -200,9 +161,7 @@ module isz_tx_out (
 
   // Take a paced header only when it goes on the stream in the next cycle,
   // because its departure is counted from the pop.
-  assign release_due = release_head_valid && release_checked && gap_open &&
-                       (!tx_tvalid || tx_tready) &&
-                       t1_before_eq(release_head.due, now[T1_W-1:0]);
+  assign release_due = release_head_valid && (!tx_tvalid || tx_tready);
   assign pick_release = !in_packet && release_due;
   assign out_valid = pick_release || direct_head_valid;
   assign out_beat = pick_release ?

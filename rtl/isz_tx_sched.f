@@ -14,5 +14,6 @@ isz_tx_rate_table.sv
 isz_tx_response.sv
 isz_tx_decide.sv
 isz_tx_build.sv
+isz_tx_release.sv
 isz_tx_out.sv
 isz_tx_sched.sv

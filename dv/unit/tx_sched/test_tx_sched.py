@@ -449,7 +449,6 @@ class Bench:
         self.alloc_level = {}
         self.grant_cycle = {}
         self.on_grant = {}
-        self.paced_due = deque()
         self.paced_late = []
         self.offered_at = None
         self.header_offered = None
@@ -745,12 +744,10 @@ class Bench:
         if int(dut.errq_valid.value):
             self.errq_entries.append(ERRQ.unpack(int(dut.errq.value)))
 
-        # Pacing times of headers entering the release buffer, for the lateness figure
+        # Pacing times of headers leaving the release buffer, for the lateness figure
         out = dut.u_dut.u_out
-        if int(out.paced_valid.value):
-            self.paced_due.append(int(out.paced_beat.value) >> (PACE_W + CONN_W) & (T1_MOD - 1))
         if int(out.release_pop.value) and int(out.out_ready.value):
-            due = self.paced_due.popleft()
+            due = int(out.release_head.value) >> (PACE_W + CONN_W) & (T1_MOD - 1)
             self.paced_late.append((due, self.now))
 
         # Time each beat was first offered, the reference of the pacing gaps

@@ -1,0 +1,239 @@
+"""Release buffer tests."""
+
+import os
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1]))
+
+from common import runner  # noqa: E402
+
+DEPTH = 16
+CYCLE_NS = 2.5
+T1_MOD = 1 << 32
+PACE_W = 24
+CONN_W = 11
+LATE_NS = 64
+
+
+def t1_before_eq(a, b):
+    return ((b - a) % T1_MOD) < (1 << 31)
+
+
+def paced_value(ident, due, conn, interval):
+    """Pack a paced header with its identity in the beat data."""
+    return (ident << (64 + 32 + CONN_W + PACE_W) | (due % T1_MOD) << (CONN_W + PACE_W)
+            | conn << PACE_W | interval)
+
+
+def paced_fields(value):
+    return {
+        "ident": value >> (64 + 32 + CONN_W + PACE_W),
+        "due": value >> (CONN_W + PACE_W) & (T1_MOD - 1),
+        "conn": value >> PACE_W & ((1 << CONN_W) - 1),
+        "interval": value & ((1 << PACE_W) - 1),
+    }
+
+
+class Bench:
+    """Drives the buffer like the transmit output, with the departure table of the rate table."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.now = 0
+        self.table = {}
+        self.next_gap = 0
+        self.pending = deque()
+        self.sent = {}
+        self.last_depart = {}
+        self.inserted = 0
+        self.ready_rate = 1.0
+        self.late = []
+        self.order = {}
+        self.errors = []
+
+    def fail(self, message):
+        cocotb.log.error(message)
+        self.errors.append(message)
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, CYCLE_NS, unit="ns").start(start_high=False)
+        dut.rst_n.value = 0
+        dut.now_low.value = 0
+        dut.paced_valid.value = 0
+        dut.paced_beat.value = 0
+        dut.head_pop.value = 0
+        dut.gap.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+
+    def add(self, conn, due, interval):
+        ident = self.inserted + len(self.pending) + 1
+        self.pending.append((ident, conn, due % T1_MOD, interval))
+
+    async def step(self):
+        """Drive one cycle from its falling edge and check what the buffer did."""
+        dut = self.dut
+        self.cycle += 1
+        self.now = int(self.cycle * CYCLE_NS)
+        dut.now_low.value = self.now % T1_MOD
+        dut.gap.value = self.next_gap
+
+        # Take the held header when the stream is ready
+        popped = None
+        if self.rng.random() < self.ready_rate and int(dut.head_valid.value):
+            popped = paced_fields(int(dut.head.value))
+        dut.head_pop.value = int(popped is not None)
+
+        # Insert while a place is free, as the reservation guarantees
+        insert = bool(self.pending) and int(dut.level.value) < DEPTH
+        if insert:
+            ident, conn, due, interval = self.pending.popleft()
+            dut.paced_valid.value = 1
+            dut.paced_beat.value = paced_value(ident, due, conn, interval)
+            self.order.setdefault(conn, deque()).append(ident)
+            self.inserted += 1
+        else:
+            dut.paced_valid.value = 0
+
+        # Answer the lookup in the next cycle from the table as it stands before this write
+        await ReadOnly()
+        if insert and not int(dut.paced_ready.value):
+            self.fail(f"cycle {self.cycle}: insert without a free place")
+        conn = int(dut.gap_conn.value)
+        self.next_gap = 1 << 32 | self.table[conn] if conn in self.table else 0
+        if int(dut.depart_valid.value):
+            self.table[int(dut.depart_conn.value)] = int(dut.depart_earliest.value)
+        if popped is not None:
+            self.depart(popped)
+        await FallingEdge(dut.clk)
+
+    def depart(self, head):
+        """Check a header that goes on the stream in the next cycle."""
+        leave = int((self.cycle + 1) * CYCLE_NS)
+        conn = head["conn"]
+        expected = self.order[conn].popleft()
+        if head["ident"] != expected:
+            self.fail(f"conn {conn}: header {head['ident']} left before {expected}")
+        if not t1_before_eq(head["due"], leave):
+            self.fail(f"conn {conn}: header {head['ident']} left at {leave} ns, before its "
+                      f"pacing time {head['due']} ns")
+        start = head["due"]
+        if conn in self.last_depart:
+            earliest = self.last_depart[conn] + self.sent[conn]
+            if leave < earliest:
+                self.fail(f"conn {conn}: header {head['ident']} left at {leave} ns, "
+                          f"{earliest - leave} ns inside the previous header's interval")
+            start = max(start, earliest)
+        self.late.append(leave - start)
+        self.last_depart[conn] = leave
+        self.sent[conn] = head["interval"]
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit=20_000):
+        for _ in range(limit):
+            if not self.pending and all(not q for q in self.order.values()):
+                return
+            await self.step()
+        self.fail(f"{sum(len(q) for q in self.order.values())} headers still held after "
+                  f"{limit} cycles")
+
+    def finish(self, name, late_limit=None):
+        late = sorted(self.late)
+        worst = late[-1] if late else None
+        cocotb.log.info("%s: %d headers, lateness after the later of the pacing time and the "
+                        "interval, ns: median %s, max %s", name, len(late),
+                        late[len(late) // 2] if late else None, worst)
+        if late_limit is not None and worst is not None and worst > late_limit:
+            self.fail(f"{name}: a header left {worst} ns late, limit {late_limit} ns")
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+
+
+@cocotb.test()
+async def held_head(dut):
+    """A header held by its connection's interval lets due headers of other connections pass."""
+    bench = Bench(dut, seed=11)
+    await bench.start()
+    await bench.run(4)
+
+    # Send two headers of one slow connection, then a due header of each of eight others
+    base = bench.now + 40
+    bench.add(7, base, 2000)
+    bench.add(7, base, 2000)
+    for conn in range(8, 16):
+        bench.add(conn, base + 20 + 4 * conn, 500)
+    cocotb.log.info("held head: connection 7 waits 2,000 ns between its two headers")
+    await bench.drain()
+    bench.finish("held_head", late_limit=LATE_NS)
+
+
+@cocotb.test()
+async def chained(dut):
+    """Several headers of one connection leave in order, each one interval after the last."""
+    bench = Bench(dut, seed=12)
+    await bench.start()
+    await bench.run(4)
+    base = bench.now
+    for index in range(6):
+        bench.add(3, base, 40 + 10 * index)
+        bench.add(4, base + 5 * index, 30)
+    cocotb.log.info("chained: six headers each of connections 3 and 4, all due at once")
+    await bench.drain()
+    bench.finish("chained", late_limit=LATE_NS)
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random paced headers on few connections with a stalling stream never leave early."""
+    bench = Bench(dut, seed=13)
+    await bench.start()
+    await bench.run(4)
+    rng = bench.rng
+    for phase, rate in enumerate((1.0, 0.4, 0.9)):
+        bench.ready_rate = rate
+        for _ in range(400):
+            if len(bench.pending) < 4 and rng.random() < 0.3:
+                conn = rng.randrange(12)
+                bench.add(conn, bench.now + rng.randrange(-60, 200), rng.choice((0, 20, 64, 150)))
+            await bench.step()
+        cocotb.log.info("random traffic: phase %d with the stream ready %.0f %% of cycles, "
+                        "%d headers out", phase + 1, 100 * rate, len(bench.late))
+    bench.ready_rate = 1.0
+    await bench.drain()
+    bench.finish("random_traffic")
+
+
+@cocotb.test()
+async def old_departure(dut):
+    """A departure left in the table from long ago does not hold a new header."""
+    bench = Bench(dut, seed=14)
+    await bench.start()
+    bench.table[5] = (bench.now + (1 << 31) + 1000) % T1_MOD
+    await bench.run(4)
+    bench.add(5, bench.now + 30, 100)
+    await bench.drain()
+    bench.finish("old_departure", late_limit=LATE_NS)
+
+
+def test_tx_release():
+    sources = [runner.RTL / name for name in
+               ("isz_pkg.sv", "isz_rue_pkg.sv", "isz_tx_pkg.sv", "common/isz_fifo.sv",
+                "common/isz_ram_1r1w.sv", "isz_tx_release.sv")]
+    runner.run("isz_tx_release", "test_tx_release", sources, "tx_sched/release",
+               test_dir=HERE, extra_env={"PYTHONPATH": os.pathsep.join([str(HERE.parents[1]),
+                                                                        str(HERE)])})
