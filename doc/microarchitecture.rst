@@ -406,6 +406,19 @@ Transmit event (``isz_tx_sched``)
    the plan-stage register and in a 4-entry RAM that the build stage reads
    one event ahead. The release carries SND, TXN and RCV.
 
+Paced header release (``isz_tx_release``)
+   A built header of a paced packet waits in one of 16 entries until its
+   pacing time has passed and, when the connection sent a paced header
+   before, until one interval after that header went on the stream. An
+   entry enters behind the youngest entry of its connection, so one
+   connection's headers leave in order. An entry with no older entry of its
+   connection takes the connection's last departure from the rate table.
+   Every cycle the oldest entry whose times fall within the next 12 ns is
+   moved to a 2-entry output queue, and the head of that queue goes on the
+   stream once both times are checked against ``now`` again. A header held
+   by its connection's interval therefore never holds up a header of
+   another connection. An entry stays counted until its header departs.
+
 Received header (``isz_rx_proc``)
    Data and pull requests are checked against the window, duplicates are
    re-acknowledged, and new arrivals set the received bit, allocate a TTT
