@@ -41,7 +41,10 @@ module isz_tx_out (
 
   localparam int DIRECT_W = $clog2(DIRECT_DEPTH + 1);
   localparam int RELEASE_W = $clog2(RELEASE_DEPTH + 1);
-  localparam int ARM_DEPTH = isz_tx_pkg::EVENTS;
+  // Leave room past the events in flight for arms that wait on the timer wheel. The wheel takes
+  // arms only between its own steps, and a full queue stalls every data reservation.
+  localparam int ARM_SPARE = 8;
+  localparam int ARM_DEPTH = isz_tx_pkg::EVENTS + ARM_SPARE;
   localparam int ARM_W = $clog2(ARM_DEPTH + 1);
   localparam int COUNT_W = 8;
 

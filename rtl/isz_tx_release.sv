@@ -44,6 +44,7 @@ module isz_tx_release (
 
   // Entry state
   staged_t out_head;
+  staged_t offer;
   slots_t slot_valid;
   slots_t slot_picked;
   slots_t slot_behind;
@@ -88,9 +89,9 @@ module isz_tx_release (
 
   always_ff @(posedge clk) begin
     if (head_pop) begin
-      depart_slot     <= out_head.slot;
-      depart_conn     <= out_head.paced.conn;
-      depart_interval <= out_head.paced.interval;
+      depart_slot     <= offer.slot;
+      depart_conn     <= offer.paced.conn;
+      depart_interval <= offer.paced.interval;
     end
   end
 
@@ -199,9 +200,6 @@ module isz_tx_release (
       slot_gap_ok   <= '0;
     end else begin
       for (int j = 0; j < DEPTH; j++) begin
-        logic written;
-        written = 1'b0;
-
         // Leave
         if (departing[j]) begin
           slot_valid[j]    <= 1'b0;
@@ -217,7 +215,6 @@ module isz_tx_release (
           slot_behind[j]   <= pred_found;
           slot_followed[j] <= 1'b0;
           slot_gap_set[j]  <= insert_after_depart;
-          written          = 1'b1;
         end
         if (insert && pred_found && pred_slot == slot_t'(j)) slot_followed[j] <= 1'b1;
 
@@ -225,16 +222,23 @@ module isz_tx_release (
         if (released[j]) begin
           slot_behind[j]  <= 1'b0;
           slot_gap_set[j] <= 1'b1;
-          written         = 1'b1;
         end
-        if (lookup_valid && lookup_slot == slot_t'(j)) begin
-          if (lookup_set) slot_gap_set[j] <= 1'b1;
-          written = 1'b1;
-        end
+        if (lookup_set && lookup_slot == slot_t'(j)) slot_gap_set[j] <= 1'b1;
 
-        // Compare with now, a cycle behind any write to the entry
-        slot_due_ok[j] <= !written && t1_before_eq(slot_due[j], now_ahead);
-        slot_gap_ok[j] <= !written && (!slot_gap_set[j] || t1_before_eq(slot_gap_at[j], now_ahead));
+        // Compare with now. A new entry is compared from its input and then from the lookup,
+        // and an entry freed by a departure waits a cycle for its new gap.
+        if (insert && insert_slot == slot_t'(j)) begin
+          slot_due_ok[j] <= t1_before_eq(paced_beat.due, now_ahead);
+          slot_gap_ok[j] <= 1'b0;
+        end else if (lookup_valid && lookup_slot == slot_t'(j)) begin
+          slot_due_ok[j] <= t1_before_eq(slot_due[j], now_ahead);
+          slot_gap_ok[j] <= lookup_set ? t1_before_eq(gap_now.earliest, now_ahead) :
+              !slot_gap_set[j] || t1_before_eq(slot_gap_at[j], now_ahead);
+        end else begin
+          slot_due_ok[j] <= t1_before_eq(slot_due[j], now_ahead);
+          slot_gap_ok[j] <= !released[j] &&
+              (!slot_gap_set[j] || t1_before_eq(slot_gap_at[j], now_ahead));
+        end
       end
     end
   end
@@ -279,6 +283,8 @@ module isz_tx_release (
   t1_t                    read_gap_at;
   logic                   out_valid;
   logic                   out_ready;
+  staged_t                fresh;
+  logic                   use_fresh;
   logic [OUT_LEVEL_W-1:0] out_level;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -296,30 +302,30 @@ module isz_tx_release (
 
   assign pick_room = 32'(out_level) + 32'(read_pending) < OUT_DEPTH;
 
+  // Offer a header straight from the RAM when the output queue is empty
+  assign fresh = '{paced: ram_rdata, slot: read_slot, gap_set: read_gap_set, gap_at: read_gap_at};
+  assign use_fresh = read_pending && !out_valid;
+  assign offer = use_fresh ? fresh : out_head;
+
   isz_fifo #(
       .T    (staged_t),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(read_pending),
+      .s_valid(read_pending && !(use_fresh && head_pop)),
       .s_ready(out_ready),
-      .s_data (staged_t'{
-          paced: ram_rdata,
-          slot: read_slot,
-          gap_set: read_gap_set,
-          gap_at: read_gap_at
-      }),
+      .s_data (fresh),
       .m_valid(out_valid),
-      .m_ready(head_pop),
+      .m_ready(head_pop && !use_fresh),
       .m_data (out_head),
       .level  (out_level)
   );
 
   // Offer the head only once its time and the connection's interval have passed
-  assign head_valid = out_valid && t1_before_eq(out_head.paced.due, now_low) &&
-                      (!out_head.gap_set || t1_before_eq(out_head.gap_at, now_low));
-  assign head       = out_head.paced;
+  assign head_valid = (out_valid || read_pending) && t1_before_eq(offer.paced.due, now_low) &&
+                      (!offer.gap_set || t1_before_eq(offer.gap_at, now_low));
+  assign head       = offer.paced;
 
   // Count entries until their departure
   always_ff @(posedge clk or negedge rst_n) begin
@@ -358,7 +364,7 @@ module isz_tx_release (
 
   a_pop_after_gap :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      head_pop |-> !out_head.gap_set || t1_before_eq(out_head.gap_at, now_low));
+      head_pop |-> !offer.gap_set || t1_before_eq(offer.gap_at, now_low));
 
   a_pick_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
