@@ -123,7 +123,7 @@ Review of the architecture
      - High
      - Each slot is spliced 40 ns early, and paced headers wait in a
        16-entry release buffer until their pacing time.
-     - dv/top/test_targets.py ``test_pacing``, a known issue (81.1 %
+     - dv/top/test_targets.py ``test_pacing``, a known issue (50.2 %
        within 64 ns), and test_review ``test_paced_ack_delay``
    * - 11
      - Level 0 of the timer wheel spans one level-1 slot, so a level-1 slot

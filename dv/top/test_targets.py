@@ -647,8 +647,12 @@ KNOWN_ISSUES = {
     "test_throughput": "0.219 TX and RX packets per cycle over the 200,000-cycle window, falling "
                        "from about 0.25 at its start, and the drain then finds 63 transactions "
                        "on a few connections without progress for 41,000 cycles",
-    "test_pacing": "81.1 % of gaps within 64 ns of the pacing interval (p99 1,097 ns late), "
-                   "none early",
+    "test_pacing": "50.2 % of gaps within 64 ns of the pacing interval (p99 2,577 ns late), "
+                   "none early. Headers leave within 42 ns of their T1, so the decisions are "
+                   "late. ACKs wait up to 2,407 cycles at the receive port, because every BACK "
+                   "and EACK reserves a place in the receive timer queue and the wheel is kept "
+                   "busy by the retransmit arms for now that stand in for skipped follow-ups. "
+                   "With those skips left to the retransmit timer as before, 79.8 % (p99 1,289 ns)",
     "test_ack_to_decision": "at full load a data-window ACK reaches the next push in 457 to 488 "
                             "cycles port to port, two more get none within 1,000 cycles, and the "
                             "congestion-window probe's window falls to 2 packets with 3 in "

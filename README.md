@@ -95,7 +95,7 @@ configuration struct.
 | Context grant latency, idle: hit, clean miss, dirty miss | | 2, 3, 4 cycles | `make test` (dv/unit/ctx_store) |
 | Context store throughput under thrash, per slice | | 0.678 and 0.701 acquires per cycle | `make test` (dv/unit/ctx_store) |
 | Packets per cycle each way, 2,048 connections, random traffic, two instances | 0.25 over 200,000 cycles | 0.219 TX and RX, falling from about 0.25 at the start of the window (before the last merges of the receive processor and loss recovery; the latest CI run ended in the drain with 11 transactions open and its figure was not recorded) | `make test` (dv/top/test_targets.py) |
-| Paced pushes at 90 Mpps on 2,048 connections, against the pacing time of the specification | 99 % within 64 ns, none early | 24.6 % within 64 ns, p99 4,331 ns late (81.1 % and 1,097 ns before the changes of this round) | `make test` (dv/top/test_targets.py) |
+| Paced pushes at 90 Mpps on 2,048 connections, against the pacing time of the specification | 99 % within 64 ns, none early | 50.2 % within 64 ns, p99 2,577 ns late (81.1 % and 1,097 ns before the changes of this round) | `make test` (dv/top/test_targets.py) |
 | Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, all connections busy | 40 | up to 612, and some pushes not sent within 1,000 cycles | `make test` (dv/top/test_targets.py) |
 | The same with one other connection pair busy: window, in flight, cwnd cases | 40 | up to 171, 202 and 145 | `make test` (dv/top/test_targets.py) |
 | Pull data through the receive processor | one per cycle at peak | 64 in 64 cycles | `make test` (dv/unit/rx_proc) |
@@ -122,7 +122,7 @@ module and do not fail `make test`.
 | area | issue |
 |---|---|
 | throughput target | `test_throughput` fails: 0.219 packets per cycle each way over 200,000 cycles against 0.25 before the last merges. In the latest CI run the drain found 11 transactions on two connections (b:563, b:611) without progress for 41,000 cycles. An earlier run on the merged receive processor stopped at 800,660 ns on the scheduler assertion `a_claim_from_data_list`. |
-| pacing target | `test_pacing` fails: 24.6 % of paced pushes within 64 ns of their pacing time, p99 4,331 ns late, against 81.1 % and 1,097 ns before this round of changes. The cause of the fall was not traced. Candidates are the immediate retransmit arms that now stand in for skipped ACK follow-ups, and the timer-queue place that every BACK and EACK now reserves. The release buffer is first in, first out, so its head waits on its gap while others queue behind it, and timer arms stall the scheduler. |
+| pacing target | `test_pacing` fails: 50.2 % of paced pushes within 64 ns of their pacing time, p99 2,577 ns late, none early (81.1 % and 1,097 ns before this round of changes). Headers leave the release buffer within 42 ns of their T1, so the lateness comes from late decisions. Every BACK and EACK now reserves a place in the receive processor's timer queue, and a skipped ACK follow-up arms the retransmit timer for now. Those arms keep the timer wheel busy with fires, so ACKs wait up to 2,407 cycles at the receive port (at most 7 with the earlier skips). The same build with skips that leave the walk to the retransmit timer, as before this round, reaches 79.8 % (p99 1,289 ns). Its remaining late gaps are also late decisions, whose cause was not traced. |
 | ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail: up to 612 cycles at full load, with some pushes not sent within 1,000 cycles, and 145 to 202 cycles with one other pair busy. In one case three pushes were in flight with a window of two packets. A transmit acquire waits behind earlier acquires of busy connections, because the context store grants each port in its request order. |
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
 | tail-loss probe | The probe timer of the specification (resend the most recently sent packet after max(`probe_min_ns`, 2 x smoothed RTT) without an ACK) is not built in `isz_loss`. Only RACK and the retransmit timeout resend. |
