@@ -224,7 +224,9 @@ needed a fix.
      - The refused copy is answered with an order-wait NACK, which resets
        its retransmit count and delays the next resend without a rate cut.
        A refused resync is handled the same way.
-     - test_review ``test_ordered_loss_behind_rnr``
+     - test_review ``test_ordered_loss_behind_rnr``, and dv/top/test_hazard.py
+       ``test_order_wait_pull_hold`` (a pull request swapped by the network
+       is refused and resent ``rto_min_ns`` after its NACK)
 
 Review of the landed RTL
 ------------------------
@@ -371,7 +373,7 @@ sit in register-file macros. The changed plan was reviewed in the same way.
        exercised over all 2,048 connections by ``test_cache_thrash``,
        ``test_cache_thrash_random`` and ``test_cache_thrash_no_probe``. The
        256-connection run of ``test_cache_thrash_no_probe`` is a known
-       issue (two pulls make no progress)
+       issue (a pull request refused for order waits 1 ms for its resend)
    * - 2
      - The transmit port requests a connection held by a walk, then the
        connection an ACK just woke. With grants in port order the woken one
