@@ -644,9 +644,13 @@ async def ack_to_decision(dut, pairs, seed=1301):
 
 # Known issues: these miss their target on the design as it stands and are listed in the README
 KNOWN_ISSUES = {
-    "test_throughput": "0.219 TX and RX packets per cycle over the 200,000-cycle window, falling "
-                       "from about 0.25 at its start, and the drain then finds 63 transactions "
-                       "on a few connections without progress for 41,000 cycles",
+    "test_throughput": "0.175 and 0.172 TX, 0.166 and 0.158 RX packets per cycle over the "
+                       "200,000-cycle window, falling from about 0.235 at its start. Loss "
+                       "recovery serves 0.047 walks per cycle, so its follow-up queue is full "
+                       "and the receive port is held in 84 % of cycles. The backlog raises RTT "
+                       "to about 170 us, windows fall below one packet, and the drain's watchdog "
+                       "finds 11 transactions on a:352, b:563 and b:611 waiting on pacing "
+                       "intervals of 215 to 434 us, longer than its 41,000 cycles",
     "test_pacing": "81.1 % of gaps within 64 ns of the pacing interval (p99 1,097 ns late), "
                    "none early",
     "test_ack_to_decision": "at full load a data-window ACK reaches the next push in 457 to 488 "

@@ -121,7 +121,7 @@ module and do not fail `make test`.
 
 | area | issue |
 |---|---|
-| throughput target | `test_throughput` fails: 0.219 packets per cycle each way over 200,000 cycles against 0.25 before the last merges. In the latest CI run the drain found 11 transactions on two connections (b:563, b:611) without progress for 41,000 cycles. An earlier run on the merged receive processor stopped at 800,660 ns on the scheduler assertion `a_claim_from_data_list`. |
+| throughput target | `test_throughput` fails: 0.175 and 0.172 TX, 0.166 and 0.158 RX packets per cycle over the 200,000-cycle window against 0.25, falling from about 0.235 in its first 10,000 cycles. Loss recovery serves one walk at a time, 0.047 a cycle at about 21 cycles each. Its follow-up queue is full in 98 % of cycles, so headers that need a follow-up place hold the receive port (stalled in 84 % of cycles), and retransmit-timer fires wait at the timer wheel's output in 93 % of cycles, so ACK-timer and retransmit-timer fires were seen 32 and 50 us after their deadlines. The receive backlog raises RTT samples to about 170 us and windows fall below one packet. In the drain, 11 transactions on a:352, b:563 and b:611 wait on pacing intervals of 215 to 434 us, longer than the watchdog's 41,000 cycles. They are paced, not stranded: scheduler membership, `tx_blocked`, the pool-wait lists and the retransmit timer were traced for each of them. ACKs that answer NACK queries echo an old T1, so the RTT estimate keeps rising while a connection is idle. An earlier run stopped at 800,660 ns on the scheduler assertion `a_claim_from_data_list`, which these runs did not reach. |
 | pacing target | `test_pacing` fails: 24.6 % of paced pushes within 64 ns of their pacing time, p99 4,331 ns late, against 81.1 % and 1,097 ns before this round of changes. The cause of the fall was not traced. Candidates are the immediate retransmit arms that now stand in for skipped ACK follow-ups, and the timer-queue place that every BACK and EACK now reserves. The release buffer is first in, first out, so its head waits on its gap while others queue behind it, and timer arms stall the scheduler. |
 | ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail: up to 612 cycles at full load, with some pushes not sent within 1,000 cycles, and 145 to 202 cycles with one other pair busy. In one case three pushes were in flight with a window of two packets. A transmit acquire waits behind earlier acquires of busy connections, because the context store grants each port in its request order. |
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
