@@ -6,7 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, SimTimeoutError, with_timeout
 
 from model import layouts as lay
 from model import registers as reg
@@ -291,11 +291,27 @@ class Environment:
                 self.log.info(self.progress_line())
 
     async def dump_state(self):
-        """Log what a hang leaves behind: open transactions, counters and pool levels."""
+        """Log what a hang leaves behind: open transactions, connection state, counters and pools."""
         for txn in self.model.open_transactions()[:4]:
             self.log.info("open %s: psn %s itt_idx %s, deliveries at %s, answers %s", txn.name(),
                           txn.psn, txn.itt_idx, [d.now_ns for d in txn.deliveries],
                           [(a.kind, a.now_ns) for a in txn.answers])
+        # Show both ends of each connection left with open transactions
+        stuck = sorted({(txn.inst, txn.conn) for txn in self.model.open_transactions()})
+        for inst, conn in stuck[:4]:
+            peer_inst, peer_conn = self.model.peer_of(inst, conn)
+            for name, number in ((inst, conn), (peer_inst, peer_conn)):
+                if name not in self.regs:
+                    continue
+                # Stop after 20 us without an answer, because a stalled context store never
+                # answers and every later register access would queue behind the read
+                try:
+                    state = await with_timeout(self.regs[name].read_connection(number), 20, "us")
+                except SimTimeoutError:
+                    self.log.info("%s:%d state: no answer to the read command", name, number)
+                    return
+                self.log.info("%s:%d state: %s", name, number, ", ".join(
+                    f"{key} {value}" for key, value in state.items() if key != "ctl"))
         for name in self.names:
             counters = await self.regs[name].counters()
             self.log.info("%s counters: %s; pool levels %s", name, ", ".join(
