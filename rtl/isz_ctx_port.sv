@@ -5,6 +5,7 @@ module isz_ctx_port #(
     parameter int MAX_HELD = 4,
     parameter isz_pkg::seg_mask_t VIEW = '1,
     parameter bit DIRECT = 1'b0,
+    parameter bit PASS = 1'b0,
     localparam int LINE_W = $clog2(CFG.cache_lines),
     localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1,
     localparam int VIEW_W = (VIEW[0] ? isz_pkg::seg_width(0) : 0) + (VIEW[1] ? isz_pkg::seg_width(1) : 0)
@@ -20,6 +21,7 @@ module isz_ctx_port #(
     input  logic           acq_valid,
     output logic           acq_ready,
     input  isz_pkg::conn_t acq_conn,
+    output logic [SLOT_W-1:0] acq_slot,
 
     input logic               rel_valid,
     input isz_pkg::conn_t     rel_conn,
@@ -37,6 +39,7 @@ module isz_ctx_port #(
     output logic           [SLOT_W-1:0] grant_slot,
     output logic           [LINE_W-1:0] grant_line,
     input  logic                        grant_take,
+    input  logic         [MAX_HELD-1:0] grant_ready,
 
     output logic                            drain_valid,
     output isz_pkg::conn_t                  drain_conn,
@@ -90,8 +93,6 @@ module isz_ctx_port #(
   logic               [$clog2(MAX_HELD+1)-1:0]             wait_level;
   logic               [$clog2(MAX_HELD+1)-1:0]             order_level;
   logic                                                    order_ready;
-  order_t                                                  order_entry;
-  order_t                                                  order_head;
   logic               [          MAX_HELD-1:0]             release_match;
   logic                                                    release_hit;
   slot_t                                                   release_slot;
@@ -137,26 +138,89 @@ module isz_ctx_port #(
   assign admit_conn  = waiting_valid ? slot_conn[waiting_slot] : acq_conn;
   assign wait_push   = accept && (waiting_valid || !admit_take);
 
-  // Keep admitted acquires in order for their grants
-  assign order_entry = '{slot: admit_slot, line: admit_line};
+  assign acq_slot = free_slot;
 
-  isz_fifo #(
-      .T    (order_t),
-      .DEPTH(MAX_HELD)
-  ) u_order_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(admit_take),
-      .s_ready(order_ready),
-      .s_data (order_entry),
-      .m_valid(grant_valid),
-      .m_ready(grant_take),
-      .m_data (order_head),
-      .level  (order_level)
-  );
+  if (PASS) begin : g_pass
+    logic [MAX_HELD-1:0][MAX_HELD-1:0] older;
+    logic [MAX_HELD-1:0]               fresh;
+    logic [MAX_HELD-1:0]               ready_seen;
+    logic [MAX_HELD-1:0]               candidate;
 
-  assign grant_slot = order_head.slot;
-  assign grant_line = order_head.line;
+    // Offer a slot in its first cycle after admission, or once the slice has reported it at
+    // the head of a ready line. A slot that waits on a held or missing line drops out, so a
+    // younger slot of another connection can be granted first. The slice grants each line's
+    // waiters in admission order, which keeps the order per connection.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        older      <= '0;
+        fresh      <= '0;
+        ready_seen <= '0;
+      end else begin
+        fresh      <= '0;
+        ready_seen <= grant_ready;
+        if (admit_take) begin
+          fresh[admit_slot] <= 1'b1;
+          for (int k = 0; k < MAX_HELD; k++) begin
+            older[admit_slot][k] <= 1'b0;
+            older[k][admit_slot] <= SLOT_W'(k) != admit_slot;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int k = 0; k < MAX_HELD; k++) begin
+        candidate[k] = slot_state[k] == SLOT_QUEUED && (fresh[k] || ready_seen[k]);
+      end
+    end
+
+    // Pick the oldest candidate
+    always_comb begin
+      grant_valid = 1'b0;
+      grant_slot  = '0;
+      for (int k = 0; k < MAX_HELD; k++) begin
+        logic passed;
+        passed = 1'b0;
+        for (int j = 0; j < MAX_HELD; j++) if (candidate[j] && older[j][k]) passed = 1'b1;
+        if (candidate[k] && !passed) begin
+          grant_valid = 1'b1;
+          grant_slot  = slot_t'(k);
+        end
+      end
+    end
+
+    assign grant_line  = slot_line[grant_slot];
+    assign order_ready = 1'b1;
+    assign order_level = '0;
+
+  end else begin : g_in_order
+    order_t order_entry;
+    order_t order_head;
+    logic   unused_ready;
+
+    // Keep admitted acquires in order for their grants
+    assign order_entry = '{slot: admit_slot, line: admit_line};
+
+    isz_fifo #(
+        .T    (order_t),
+        .DEPTH(MAX_HELD)
+    ) u_order_queue (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(admit_take),
+        .s_ready(order_ready),
+        .s_data (order_entry),
+        .m_valid(grant_valid),
+        .m_ready(grant_take),
+        .m_data (order_head),
+        .level  (order_level)
+    );
+
+    assign grant_slot = order_head.slot;
+    assign grant_line = order_head.line;
+    assign unused_ready = ^grant_ready;
+  end
+
   assign grant_conn = slot_conn[grant_slot];
 
   // Match a release against the held slots

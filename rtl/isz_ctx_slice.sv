@@ -35,6 +35,7 @@ module isz_ctx_slice #(
     input  logic          [PORTS-1:0][LINE_W-1:0] grant_line,
     output logic          [PORTS-1:0]             grant_take,
     output isz_pkg::ctx_t                         grant_data,
+    output logic          [PORTS-1:0][MAX_HELD-1:0] grant_ready,
 
     input  logic               [PORTS-1:0]             drain_valid,
     input  logic               [PORTS-1:0][SLOT_W-1:0] drain_slot,
@@ -284,6 +285,21 @@ module isz_ctx_slice #(
           && queue_head[line] == {port_t'(p), grant_slot[p]} && !(DIRECT[p] && write_stalled);
       port_dirty[p] = VIEWS[p] & line_dirty[line];
       port_conflict[p] = writeback_needed && (port_dirty[p] & evict_head.mask) != '0;
+    end
+  end
+
+  // Report the waiters at the head of a ready line, for ports that let grants pass
+  always_comb begin
+    grant_ready = '0;
+    for (int i = 0; i < LINES; i++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int k = 0; k < MAX_HELD; k++) begin
+          if (line_state[i] == LINE_READY && queue_busy[i]
+              && queue_head[i] == {port_t'(p), slot_t'(k)}) begin
+            grant_ready[p][k] = 1'b1;
+          end
+        end
+      end
     end
   end
 

@@ -3,7 +3,9 @@
 module isz_ctx_store #(
     parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
     parameter int MAX_HELD = 4,
-    parameter isz_pkg::seg_mask_t [isz_pkg::NUM_CTX_PORTS-1:0] VIEWS = '1
+    parameter isz_pkg::seg_mask_t [isz_pkg::NUM_CTX_PORTS-1:0] VIEWS = '1,
+    parameter logic [isz_pkg::NUM_CTX_PORTS-1:0] PASS = '0,
+    localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
@@ -11,8 +13,10 @@ module isz_ctx_store #(
     input  logic               [isz_pkg::NUM_CTX_PORTS-1:0] acq_valid,
     output logic               [isz_pkg::NUM_CTX_PORTS-1:0] acq_ready,
     input  isz_pkg::conn_t     [isz_pkg::NUM_CTX_PORTS-1:0] acq_conn,
+    output logic [isz_pkg::NUM_CTX_PORTS-1:0][SLOT_W-1:0] acq_slot,
     output logic               [isz_pkg::NUM_CTX_PORTS-1:0] gnt_valid,
     output isz_pkg::conn_t     [isz_pkg::NUM_CTX_PORTS-1:0] gnt_conn,
+    output logic [isz_pkg::NUM_CTX_PORTS-1:0][SLOT_W-1:0] gnt_slot,
     output isz_pkg::ctx_t      [isz_pkg::NUM_CTX_PORTS-1:0] gnt_ctx,
     input  logic               [isz_pkg::NUM_CTX_PORTS-1:0] rel_valid,
     input  isz_pkg::conn_t     [isz_pkg::NUM_CTX_PORTS-1:0] rel_conn,
@@ -24,7 +28,6 @@ module isz_ctx_store #(
   localparam int SLICES = CFG.ctx_slices;
   localparam int SLICE_W = $clog2(SLICES);
   localparam int LINE_W = $clog2(CFG.cache_lines);
-  localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1;
   localparam int ROWS = CFG.conns / (CFG.ctx_slices * CFG.ctx_banks);
   localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
 
@@ -87,6 +90,7 @@ module isz_ctx_store #(
   logic               [ PORTS-1:0][SLOT_W-1:0] grant_slot;
   logic               [ PORTS-1:0][LINE_W-1:0] grant_line;
   logic               [ PORTS-1:0]             grant_take;
+  logic               [ PORTS-1:0][MAX_HELD-1:0] grant_ready;
   logic               [ PORTS-1:0]             drain_valid;
   isz_pkg::conn_t     [ PORTS-1:0]             drain_conn;
   logic               [ PORTS-1:0][SLOT_W-1:0] drain_slot;
@@ -106,6 +110,7 @@ module isz_ctx_store #(
   logic               [SLICES-1:0][ PORTS-1:0] slice_admit_take;
   logic               [SLICES-1:0][LINE_W-1:0] slice_admit_line;
   logic               [SLICES-1:0][ PORTS-1:0] slice_grant_take;
+  logic [SLICES-1:0][PORTS-1:0][MAX_HELD-1:0] slice_grant_ready;
   logic               [SLICES-1:0][ PORTS-1:0] slice_drain_take;
   logic               [SLICES-1:0][ PORTS-1:0] slice_drain_hold;
   logic               [SLICES-1:0][ PORTS-1:0] slice_drain_done;
@@ -140,7 +145,8 @@ module isz_ctx_store #(
         .CFG     (CFG),
         .MAX_HELD(MAX_HELD),
         .VIEW    (VIEWS[p]),
-        .DIRECT  (DIRECT[p])
+        .DIRECT  (DIRECT[p]),
+        .PASS    (PASS[p])
     ) u_port (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -148,6 +154,7 @@ module isz_ctx_store #(
         .acq_valid   (acq_valid[p]),
         .acq_ready   (acq_ready[p]),
         .acq_conn    (acq_conn[p]),
+        .acq_slot    (acq_slot[p]),
         .rel_valid   (rel_valid[p]),
         .rel_conn    (rel_conn[p]),
         .rel_mask    (rel_mask[p]),
@@ -162,6 +169,7 @@ module isz_ctx_store #(
         .grant_slot  (grant_slot[p]),
         .grant_line  (grant_line[p]),
         .grant_take  (grant_take[p]),
+        .grant_ready (grant_ready[p]),
         .drain_valid (drain_valid[p]),
         .drain_conn  (drain_conn[p]),
         .drain_slot  (drain_slot[p]),
@@ -237,6 +245,7 @@ module isz_ctx_store #(
         .grant_line     (grant_line),
         .grant_take     (slice_grant_take[s]),
         .grant_data     (slice_grant_data[s]),
+        .grant_ready    (slice_grant_ready[s]),
         .drain_valid    (drain_here[s]),
         .drain_slot     (drain_slot),
         .drain_line     (drain_line),
@@ -254,13 +263,15 @@ module isz_ctx_store #(
   // Route slice answers to ports
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      admit_take[p] = 1'b0;
-      grant_take[p] = 1'b0;
+      admit_take[p]  = 1'b0;
+      grant_take[p]  = 1'b0;
+      grant_ready[p] = '0;
       drain_take[p] = 1'b0;
       drain_done[p] = 1'b0;
       for (int s = 0; s < SLICES; s++) begin
         admit_take[p] = admit_take[p] | slice_admit_take[s][p];
         grant_take[p] = grant_take[p] | slice_grant_take[s][p];
+        grant_ready[p] = grant_ready[p] | slice_grant_ready[s][p];
         drain_take[p] = drain_take[p] | slice_drain_take[s][p];
         drain_done[p] = drain_done[p] | slice_drain_done[s][p];
       end
@@ -273,11 +284,13 @@ module isz_ctx_store #(
     if (!rst_n) begin
       gnt_valid <= '0;
       gnt_conn  <= '0;
+      gnt_slot  <= '0;
       gnt_from  <= '0;
     end else begin
       gnt_valid <= grant_take;
       for (int p = 0; p < PORTS; p++) begin
         if (grant_take[p]) gnt_conn[p] <= grant_conn[p];
+        if (grant_take[p]) gnt_slot[p] <= grant_slot[p];
         for (int s = 0; s < SLICES; s++) gnt_from[p][s] <= slice_grant_take[s][p];
       end
     end
@@ -325,8 +338,12 @@ module isz_ctx_store #(
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   // Track accepted and held connections per port for the checks below
-  isz_pkg::conn_t [PORTS-1:0][MAX_HELD-1:0] expect_conn;
-  logic           [PORTS-1:0][    SLOT_W:0] expect_count;
+  localparam int ORDER_W = 16;
+
+  logic           [PORTS-1:0][MAX_HELD-1:0]               expect_valid;
+  isz_pkg::conn_t [PORTS-1:0][MAX_HELD-1:0]               expect_conn;
+  logic           [PORTS-1:0][MAX_HELD-1:0][ORDER_W-1:0]  expect_order;
+  logic           [PORTS-1:0][ ORDER_W-1:0]               accept_count;
   logic           [PORTS-1:0][MAX_HELD-1:0] held_valid;
   isz_pkg::conn_t [PORTS-1:0][MAX_HELD-1:0] held_conn;
   logic           [PORTS-1:0]               order_error;
@@ -336,7 +353,17 @@ module isz_ctx_store #(
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      order_error[p]   = gnt_valid[p] && (expect_count[p] == 0 || expect_conn[p][0] != gnt_conn[p]);
+      // A grant is for the slot's own acquire, and no older acquire of the port waits for it,
+      // or for any connection on a port that keeps its request order
+      order_error[p] = gnt_valid[p] && (!expect_valid[p][gnt_slot[p]]
+          || expect_conn[p][gnt_slot[p]] != gnt_conn[p]);
+      for (int k = 0; k < MAX_HELD; k++) begin
+        if (gnt_valid[p] && expect_valid[p][k] && SLOT_W'(k) != gnt_slot[p]
+            && (!PASS[p] || expect_conn[p][k] == gnt_conn[p])
+            && $signed(expect_order[p][k] - expect_order[p][gnt_slot[p]]) < 0) begin
+          order_error[p] = 1'b1;
+        end
+      end
       release_error[p] = rel_valid[p];
       for (int k = 0; k < MAX_HELD; k++) begin
         if (held_valid[p][k] && held_conn[p][k] == rel_conn[p]) release_error[p] = 1'b0;
@@ -359,25 +386,25 @@ module isz_ctx_store #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      expect_valid <= '0;
       expect_conn  <= '0;
-      expect_count <= '0;
+      expect_order <= '0;
+      accept_count <= '0;
       held_valid   <= '0;
       held_conn    <= '0;
     end else begin
       for (int p = 0; p < PORTS; p++) begin
-        logic [SLOT_W:0] count;
         logic [MAX_HELD-1:0] valid;
         logic placed;
 
-        // Keep accepted connections in request order
-        count = expect_count[p];
-        if (gnt_valid[p] && count != 0) begin
-          for (int k = 0; k < MAX_HELD - 1; k++) expect_conn[p][k] <= expect_conn[p][k+1];
-          count = count - 1'b1;
+        // Number accepted acquires by slot in request order
+        if (gnt_valid[p]) expect_valid[p][gnt_slot[p]] <= 1'b0;
+        if (acq_valid[p] && acq_ready[p]) begin
+          expect_valid[p][acq_slot[p]] <= 1'b1;
+          expect_conn[p][acq_slot[p]]  <= acq_conn[p];
+          expect_order[p][acq_slot[p]] <= accept_count[p];
+          accept_count[p]              <= accept_count[p] + 1'b1;
         end
-        if (acq_valid[p] && acq_ready[p]) expect_conn[p][count] <= acq_conn[p];
-        if (acq_valid[p] && acq_ready[p]) count = count + 1'b1;
-        expect_count[p] <= count;
 
         // Drop released locks and add granted ones
         valid = held_valid[p];

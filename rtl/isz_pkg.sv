@@ -308,6 +308,13 @@ package isz_pkg;
   // Views in port order
   localparam seg_mask_t [NUM_CTX_PORTS-1:0] CTX_VIEWS = {VIEW_CFG, VIEW_ULP, VIEW_RATE, VIEW_TIMER, VIEW_TX, VIEW_RX};
 
+  // Ports whose grants may pass their older acquires of other connections
+  localparam logic [NUM_CTX_PORTS-1:0] CTX_PASS = NUM_CTX_PORTS'(1) << PORT_TX;
+
+  // Locks a context-store client may hold
+  localparam int CTX_HELD = 4;
+  localparam int CTX_SLOT_W = 2;
+
   typedef struct packed {
     pidx_t head;
     pidx_t tail;

@@ -95,12 +95,17 @@ module isz_transport #(
   params_t                params;
   isz_rue_pkg::rue_param_t rue_params;
 
-  // Context store ports
+  // Context store ports. Only the transmit port takes grants out of its request order, so
+  // only it reads the lock slots.
   logic      [NUM_CTX_PORTS-1:0] acq_valid;
   logic      [NUM_CTX_PORTS-1:0] acq_ready;
   conn_t     [NUM_CTX_PORTS-1:0] acq_conn;
   logic      [NUM_CTX_PORTS-1:0] gnt_valid;
   conn_t     [NUM_CTX_PORTS-1:0] gnt_conn;
+  // verilator lint_off UNUSEDSIGNAL
+  logic      [NUM_CTX_PORTS-1:0][CTX_SLOT_W-1:0] acq_slot;
+  logic      [NUM_CTX_PORTS-1:0][CTX_SLOT_W-1:0] gnt_slot;
+  // verilator lint_on UNUSEDSIGNAL
   ctx_t      [NUM_CTX_PORTS-1:0] gnt_ctx;
   logic      [NUM_CTX_PORTS-1:0] rel_valid;
   conn_t     [NUM_CTX_PORTS-1:0] rel_conn;
@@ -108,8 +113,10 @@ module isz_transport #(
   ctx_t      [NUM_CTX_PORTS-1:0] rel_ctx;
 
   isz_ctx_store #(
-      .CFG  (CFG),
-      .VIEWS(CTX_VIEWS)
+      .CFG     (CFG),
+      .MAX_HELD(CTX_HELD),
+      .VIEWS   (CTX_VIEWS),
+      .PASS    (CTX_PASS)
   ) u_ctx_store (
       .clk      (clk),
       .rst_n    (rst_sync_n),
@@ -117,8 +124,10 @@ module isz_transport #(
       .acq_valid(acq_valid),
       .acq_ready(acq_ready),
       .acq_conn (acq_conn),
+      .acq_slot (acq_slot),
       .gnt_valid(gnt_valid),
       .gnt_conn (gnt_conn),
+      .gnt_slot (gnt_slot),
       .gnt_ctx  (gnt_ctx),
       .rel_valid(rel_valid),
       .rel_conn (rel_conn),
@@ -793,7 +802,8 @@ module isz_transport #(
   isz_tx_pkg::tx_view_t tx_rel_ctx;
 
   isz_tx_sched #(
-      .CFG(CFG)
+      .CFG     (CFG),
+      .MAX_HELD(CTX_HELD)
   ) u_tx_sched (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -809,8 +819,10 @@ module isz_transport #(
       .acq_valid       (acq_valid[PORT_TX]),
       .acq_ready       (acq_ready[PORT_TX]),
       .acq_conn        (acq_conn[PORT_TX]),
+      .acq_slot        (acq_slot[PORT_TX]),
       .gnt_valid       (gnt_valid[PORT_TX]),
       .gnt_conn        (gnt_conn[PORT_TX]),
+      .gnt_slot        (gnt_slot[PORT_TX]),
       .gnt_ctx         (isz_tx_pkg::tx_view(gnt_ctx[PORT_TX])),
       .rel_valid       (rel_valid[PORT_TX]),
       .rel_conn        (rel_conn[PORT_TX]),

@@ -2,7 +2,9 @@
 
 module isz_tx_decide #(
     parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
-    localparam int TAG_W = isz_tx_pkg::EVENT_W
+    parameter int MAX_HELD = 4,
+    localparam int TAG_W = isz_tx_pkg::EVENT_W,
+    localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -25,8 +27,10 @@ module isz_tx_decide #(
     output logic                                         acq_valid,
     input  logic                                         acq_ready,
     output isz_pkg::conn_t                               acq_conn,
+    input  logic                     [       SLOT_W-1:0] acq_slot,
     input  logic                                         gnt_valid,
     input  isz_pkg::conn_t                               gnt_conn,
+    input  logic                     [       SLOT_W-1:0] gnt_slot,
     input  isz_tx_pkg::tx_view_t                         gnt_ctx,
     output logic                                         rate_read_valid,
     output isz_pkg::conn_t                               rate_read_conn,
@@ -175,15 +179,21 @@ module isz_tx_decide #(
     return entry;
   endfunction
 
-  // Event slots, used in acquire order. The granted context waits in a RAM
-  // for the build stage, and the plan and read stages keep only their fields.
+  // Event slots. Acquires leave in event order, but the store lets a grant pass an older
+  // acquire of another connection, so the plan, read and build stages take the events in grant
+  // order. The granted context waits in a RAM for the build stage, and the plan and read stages
+  // keep only their fields.
+  logic       [EVENTS-1:0] slot_busy;
   logic       [EVENTS-1:0] slot_ack;
   index_t                  slot_tag    [EVENTS];
   conn_t                   slot_conn   [EVENTS];
   plan_t                   slot_plan   [EVENTS];
   read_idx_t               slot_read   [EVENTS];
+  index_t                  grant_order [EVENTS];
+  index_t                  lock_event  [MAX_HELD];
 
   ptr_t                    alloc_ptr;
+  index_t                  loading_index;
   ptr_t                    grant_ptr;
   ptr_t                    plan_ptr;
   ptr_t                    read_ptr;
@@ -195,11 +205,16 @@ module isz_tx_decide #(
   index_t                  read_index;
   index_t                  build_index;
 
-  assign alloc_index = alloc_ptr[TAG_W-1:0];
-  assign grant_index = grant_ptr[TAG_W-1:0];
-  assign plan_index  = plan_ptr[TAG_W-1:0];
-  assign read_index  = read_ptr[TAG_W-1:0];
-  assign build_index = build_ptr[TAG_W-1:0];
+  // Take the lowest free slot
+  always_comb begin
+    alloc_index = '0;
+    for (int k = EVENTS - 1; k >= 0; k--) if (!slot_busy[k]) alloc_index = index_t'(k);
+  end
+
+  assign grant_index = lock_event[gnt_slot];
+  assign plan_index  = loading_index;
+  assign read_index  = grant_order[read_ptr[TAG_W-1:0]];
+  assign build_index = grant_order[build_ptr[TAG_W-1:0]];
 
   // Acquire with the output slots reserved
   logic acq_fire;
@@ -215,21 +230,30 @@ module isz_tx_decide #(
   assign reserve_valid = event_fire;
   assign reserve_ack   = event_ack;
 
+  index_t acq_index;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acq_valid <= 1'b0;
       acq_conn  <= '0;
+      acq_index <= '0;
     end else if (event_fire) begin
       acq_valid <= 1'b1;
       acq_conn  <= event_conn;
+      acq_index <= alloc_index;
     end else if (acq_fire) begin
       acq_valid <= 1'b0;
     end
   end
 
+  // Name the event of each lock slot, so a grant finds its event by the slot it carries
+  always_ff @(posedge clk) begin
+    if (acq_fire) lock_event[acq_slot] <= acq_index;
+    if (gnt_valid) grant_order[grant_ptr[TAG_W-1:0]] <= grant_index;
+  end
+
   // Take the grant and read the rate table
   logic       loading;
-  index_t     loading_index;
   rate_t      fresh_rate;
   event_ctx_t taken_ctx;
 
@@ -260,9 +284,12 @@ module isz_tx_decide #(
     if (!rst_n) begin
       alloc_ptr <= '0;
       grant_ptr <= '0;
+      slot_busy <= '0;
     end else begin
       if (event_fire) alloc_ptr <= alloc_ptr + 1'b1;
       if (gnt_valid) grant_ptr <= grant_ptr + 1'b1;
+      if (build_take) slot_busy[build_index] <= 1'b0;
+      if (event_fire) slot_busy[alloc_index] <= 1'b1;
     end
   end
 
@@ -270,7 +297,8 @@ module isz_tx_decide #(
   index_t     build_index_next;
   event_ctx_t build_ctx;
 
-  assign build_index_next = build_take ? build_index + 1'b1 : build_index;
+  assign build_index_next = build_take ? grant_order[index_t'(build_ptr[TAG_W-1:0] + 1'b1)] :
+                                          build_index;
 
   isz_ram_1r1w #(
       .DEPTH         (EVENTS),
@@ -616,13 +644,17 @@ module isz_tx_decide #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       gnt_valid |-> grant_ptr != alloc_ptr);
 
-  a_plan_after_grant :
+  a_plan_in_grant_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      loading |-> loading_index == plan_index);
+      loading |-> grant_order[plan_ptr[TAG_W-1:0]] == loading_index);
 
-  a_grant_in_order :
+  a_grant_of_waiting_event :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      gnt_valid |-> gnt_conn == slot_conn[grant_index]);
+      gnt_valid |-> gnt_conn == slot_conn[grant_index] && slot_busy[grant_index]);
+
+  a_alloc_of_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      event_fire |-> !slot_busy[alloc_index]);
 
   a_take_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) build_take |-> build_valid);

@@ -1,7 +1,9 @@
 // Transmit scheduler
 
 module isz_tx_sched #(
-    parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT
+    parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
+    parameter int MAX_HELD = 4,
+    localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
@@ -20,8 +22,10 @@ module isz_tx_sched #(
     output logic                                             acq_valid,
     input  logic                                             acq_ready,
     output isz_pkg::conn_t                                   acq_conn,
+    input  logic                  [              SLOT_W-1:0] acq_slot,
     input  logic                                             gnt_valid,
     input  isz_pkg::conn_t                                   gnt_conn,
+    input  logic                  [              SLOT_W-1:0] gnt_slot,
     input  isz_tx_pkg::tx_view_t                             gnt_ctx,
     output logic                                             rel_valid,
     output isz_pkg::conn_t                                   rel_conn,
@@ -319,7 +323,8 @@ module isz_tx_sched #(
   desc_t      build_desc;
 
   isz_tx_decide #(
-      .CFG(CFG)
+      .CFG     (CFG),
+      .MAX_HELD(MAX_HELD)
   ) u_decide (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -339,8 +344,10 @@ module isz_tx_sched #(
       .acq_valid       (acq_valid),
       .acq_ready       (acq_ready),
       .acq_conn        (acq_conn),
+      .acq_slot        (acq_slot),
       .gnt_valid       (gnt_valid),
       .gnt_conn        (gnt_conn),
+      .gnt_slot        (gnt_slot),
       .gnt_ctx         (gnt_ctx),
       .rate_read_valid (rate_read_valid),
       .rate_read_conn  (rate_read_conn),

@@ -15,8 +15,10 @@ module isz_tx_sched_c256 (
     output logic                                             acq_valid,
     input  logic                                             acq_ready,
     output isz_pkg::conn_t                                   acq_conn,
+    input  logic                  [     isz_pkg::CTX_SLOT_W-1:0] acq_slot,
     input  logic                                             gnt_valid,
     input  isz_pkg::conn_t                                   gnt_conn,
+    input  logic                  [     isz_pkg::CTX_SLOT_W-1:0] gnt_slot,
     input  isz_tx_pkg::tx_view_t                             gnt_ctx,
     output logic                                             rel_valid,
     output isz_pkg::conn_t                                   rel_conn,
@@ -64,7 +66,8 @@ module isz_tx_sched_c256 (
 );
 
   isz_tx_sched #(
-      .CFG(isz_pkg::CFG_C256)
+      .CFG     (isz_pkg::CFG_C256),
+      .MAX_HELD(isz_pkg::CTX_HELD)
   ) u_tx_sched (
       .*
   );

@@ -426,6 +426,9 @@ class Bench:
         self.locked = set()
         self.acquires = deque()
         self.held = 0
+        self.lock_slots = {}
+        self.granted_slots = {}
+        self.granting_slot = None
         self.modifications = deque()
         self.desc = Pool("desc", DESC, DESC_ENTRIES, 0.7)
         self.itt = Pool("itt", ITT, ITT_ENTRIES, 0.7)
@@ -566,6 +569,8 @@ class Bench:
         dut.acq_ready.value = 0
         dut.gnt_valid.value = 0
         dut.gnt_conn.value = 0
+        dut.gnt_slot.value = 0
+        dut.acq_slot.value = 0
         dut.gnt_ctx.value = 0
         dut.desc_alloc_valid.value = 0
         dut.desc_alloc_idx.value = 0
@@ -592,6 +597,10 @@ class Bench:
         for _ in range(4):
             await self.step()
         log(f"init sweep done after {waited} cycles")
+
+    def free_slot(self):
+        """Lock slot that the next acquire takes: the lowest one without a lock or acquire."""
+        return next((k for k in range(MAX_HELD) if k not in self.lock_slots), 0)
 
     def apply_modifications(self, granting):
         waiting = deque()
@@ -637,18 +646,24 @@ class Bench:
         dut.now.value = self.now
         dut.init_done.value = int(self.tx_init)
 
-        # Context store: grant the oldest acquire once its lock is free
+        # Context store: grant the oldest acquire whose lock is free, passing older acquires
+        # of other connections, in request order per connection
         granting = None
-        if self.acquires:
-            conn, ready_at = self.acquires[0]
-            if self.cycle >= ready_at and conn not in self.locked:
-                granting = conn
+        self.granting_slot = None
+        seen = set()
+        for conn, ready_at, slot in self.acquires:
+            if conn not in seen and self.cycle >= ready_at and conn not in self.locked:
+                granting, self.granting_slot = conn, slot
+                break
+            seen.add(conn)
         self.apply_modifications(granting)
         dut.acq_ready.value = int(self.tx_init and self.held < MAX_HELD and
                                   self.rng.random() < self.acq_ready_rate)
+        dut.acq_slot.value = self.free_slot()
         dut.gnt_valid.value = int(granting is not None)
         if granting is not None:
             dut.gnt_conn.value = granting
+            dut.gnt_slot.value = self.granting_slot
             dut.gnt_ctx.value = CTX.pack(self.ctx[granting])
 
         # Pools
@@ -694,13 +709,18 @@ class Bench:
 
         if int(dut.acq_valid.value) and int(dut.acq_ready.value):
             conn = int(dut.acq_conn.value)
-            self.acquires.append((conn, self.cycle + self.rng.randint(2, 5)))
+            slot = self.free_slot()
+            self.acquires.append((conn, self.cycle + self.rng.randint(2, 5), slot))
+            self.lock_slots[slot] = conn
             self.held += 1
             self.acquire_cycles.append(self.cycle)
             self.last_activity = self.cycle
         if int(dut.gnt_valid.value):
-            conn, _ = self.acquires.popleft()
+            entry = next(a for a in self.acquires if a[2] == self.granting_slot)
+            self.acquires.remove(entry)
+            conn = entry[0]
             self.locked.add(conn)
+            self.granted_slots[conn] = entry[2]
             self.grant_cycle[conn] = self.cycle
             hook = self.on_grant.pop(conn, None)
             if hook:
@@ -710,6 +730,7 @@ class Bench:
             if conn not in self.locked:
                 self.fail(f"release of unlocked connection {conn}")
             self.locked.discard(conn)
+            self.lock_slots.pop(self.granted_slots.pop(conn, None), None)
             self.hold_cycles.append(self.cycle - self.grant_cycle.get(conn, self.cycle))
             self.held -= 1
             self.releases += 1
