@@ -13,6 +13,7 @@ const
   QUEUE: 4;
   WAIT_BOUND: 16;
   DIRECT_PORT: 2;
+  PASS_PORT: 0;
 
 type
   port_t: 0..PORTS-1;
@@ -169,10 +170,12 @@ begin
   line[l].waiter_count := line[l].waiter_count - 1;
 end;
 
-procedure pop_request(p: port_t);
+procedure pop_request(p: port_t; first: depth_t);
 begin
   for d: depth_t do
-    if d + 1 < port[p].count then port[p].requests[d] := port[p].requests[d + 1]; end;
+    if d >= first & d + 1 < port[p].count then
+      port[p].requests[d] := port[p].requests[d + 1];
+    end;
   end;
   undefine port[p].requests[port[p].count - 1];
   port[p].count := port[p].count - 1;
@@ -181,13 +184,16 @@ end;
 
 -- Cycle stages
 
-procedure grant(p: port_t);
+procedure grant(p: port_t; d: depth_t);
 var l: line_t; c: conn_t;
 begin
-  l := port[p].requests[0].line;
+  l := port[p].requests[d].line;
   c := line[l].tag;
 
-  assert c = port[p].requests[0].conn "grant for the wrong connection";
+  assert c = port[p].requests[d].conn "grant for the wrong connection";
+  assert d = 0 | p = PASS_PORT "grant out of request order";
+  assert forall e: depth_t do e < d -> port[p].requests[e].conn != c endforall
+         "grant passes an older request of its own connection";
   assert holder[c] = PORTS "two holders of one connection";
   assert admitted_count[c] > 0 & admitted_order[c][0] = p "grant out of admission order";
   assert forall s: seg_t do in_view(p, s) -> line[l].data[s] endforall "grant sees stale data";
@@ -205,7 +211,7 @@ begin
   line[l].locked := true;
   pop_waiter(l);
   recent := l;
-  pop_request(p);
+  pop_request(p, d);
   port[p].holding := true;
   port[p].line := l;
   port[p].held := 1;
@@ -420,14 +426,23 @@ begin
   pointer := (p + 1) % PORTS;
 end;
 
-function grantable(p: port_t): boolean;
+-- A port grants its oldest request, and the passing port may grant a younger one whose line
+-- is ready while an older one waits. The line's waiter queue keeps the order per connection.
+function grantable(p: port_t; d: depth_t): boolean;
 var l: line_t;
 begin
-  if port[p].holding | port[p].parked | port[p].count = 0 then return false; end;
+  if port[p].holding | port[p].parked | d >= port[p].count then return false; end;
+  if d > 0 & p != PASS_PORT then return false; end;
   if p = DIRECT_PORT & stalled then return false; end;
-  if !port[p].requests[0].admitted then return false; end;
-  l := port[p].requests[0].line;
-  return line[l].valid & !line[l].locked & line[l].waiters[0] = p;
+  if !port[p].requests[d].admitted then return false; end;
+  l := port[p].requests[d].line;
+  return line[l].valid & !line[l].locked & line[l].waiters[0] = p &
+         forall e: depth_t do e < d -> port[p].requests[e].conn != port[p].requests[d].conn endforall;
+end;
+
+function any_grantable(p: port_t): boolean;
+begin
+  return exists d: depth_t do grantable(p, d) endexists;
 end;
 
 function candidate(): port_count_t;
@@ -510,9 +525,10 @@ end;
 -- One clock cycle. When the write stage frees up, any parked release that
 -- is not in it may be taken next.
 
-ruleset drained: port_count_t do
+ruleset drained: port_count_t; pick: depth_t do
 rule "clock"
   phase = PORTS &
+  (grantable(PASS_PORT, pick) | (pick = 0 & !any_grantable(PASS_PORT))) &
   (drained < PORTS -> port[drained].parked & stage_frees(direct_mask()) &
                       !(stage_valid & stage_port = drained)) &
   (drained = PORTS -> !stage_frees(direct_mask()) |
@@ -520,8 +536,9 @@ rule "clock"
 ==>
 var granted: array [port_t] of boolean; chosen: port_count_t;
 begin
-  -- Decide grants and admission from the state at the start of the cycle
-  for p: port_t do granted[p] := grantable(p); end;
+  -- Decide grants and admission from the state at the start of the cycle. The passing port
+  -- grants any one of its ready requests.
+  for p: port_t do granted[p] := p = PASS_PORT ? grantable(p, pick) : grantable(p, 0); end;
   chosen := candidate();
 
   run_banks();
@@ -542,7 +559,7 @@ begin
   end;
 
   for p: port_t do
-    if granted[p] then grant(p); end;
+    if granted[p] then grant(p, p = PASS_PORT ? pick : 0); end;
   end;
 
   -- Queue this cycle's new requests

@@ -4,10 +4,12 @@ module tb_ctx_store #(
     parameter int CONNS = 64,
     parameter int MAX_HELD = 4,
     parameter logic [isz_pkg::NUM_CTX_PORTS*isz_pkg::NUM_SEGS-1:0] VIEWS = '1,
+    parameter logic [isz_pkg::NUM_CTX_PORTS-1:0] PASS = isz_pkg::CTX_PASS,
     localparam int PORTS = isz_pkg::NUM_CTX_PORTS,
     localparam int CTX_W = isz_pkg::CTX_W,
     localparam int CONN_W = isz_pkg::CONN_W,
-    localparam int SEGS = isz_pkg::NUM_SEGS
+    localparam int SEGS = isz_pkg::NUM_SEGS,
+    localparam int SLOT_W = MAX_HELD > 1 ? $clog2(MAX_HELD) : 1
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -17,8 +19,10 @@ module tb_ctx_store #(
     input  logic [       PORTS-1:0] acq_valid,
     output logic [       PORTS-1:0] acq_ready,
     input  logic [PORTS*CONN_W-1:0] acq_conn,
+    output logic [PORTS*SLOT_W-1:0] acq_slot,
     output logic [       PORTS-1:0] gnt_valid,
     output logic [PORTS*CONN_W-1:0] gnt_conn,
+    output logic [PORTS*SLOT_W-1:0] gnt_slot,
     output logic [       CTX_W-1:0] gnt_ctx_0,
     output logic [       CTX_W-1:0] gnt_ctx_1,
     output logic [       CTX_W-1:0] gnt_ctx_2,
@@ -70,7 +74,8 @@ module tb_ctx_store #(
   isz_ctx_store #(
       .CFG     (CFG),
       .MAX_HELD(MAX_HELD),
-      .VIEWS   (VIEWS)
+      .VIEWS   (VIEWS),
+      .PASS    (PASS)
   ) u_store (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -78,8 +83,10 @@ module tb_ctx_store #(
       .acq_valid(acq_valid),
       .acq_ready(acq_ready),
       .acq_conn (acq_conn),
+      .acq_slot (acq_slot),
       .gnt_valid(gnt_valid),
       .gnt_conn (gnt_conn),
+      .gnt_slot (gnt_slot),
       .gnt_ctx  (gnt_ctx),
       .rel_valid(rel_valid),
       .rel_conn (rel_conn),

@@ -18,6 +18,7 @@ HERE = Path(__file__).resolve().parent
 
 PORTS = 6
 MAX_HELD = 4
+SLOT_W = 2
 SEGS = 7
 CONN_W = 11
 SLICES = 2
@@ -34,12 +35,14 @@ class Client:
         self.port = port
         self.offer = None
         self.waiting = deque()
+        self.slots = deque()
         self.held = []
         self.pinned = set()
 
     def clear(self):
         self.offer = None
         self.waiting.clear()
+        self.slots.clear()
         self.held.clear()
         self.pinned.clear()
 
@@ -62,6 +65,8 @@ class Bench:
         self.conns = int(os.environ.get("CTX_CONNS", "64"))
         views = os.environ.get("CTX_VIEWS", "")
         self.views = [int(v, 16) for v in views.split(",")] if views else [(1 << SEGS) - 1] * PORTS
+        self.passing = int(os.environ.get("CTX_PASS", "2"), 16)
+        self.passes = 0
         self.clients = [Client(p) for p in range(PORTS)]
         self.cycle = 0
         self.reset_model()
@@ -137,6 +142,7 @@ class Bench:
                 break
             assert sweep < self.conns, "init sweep did not finish"
         self.clients[0].waiting.append((probe, self.cycle))
+        self.clients[0].slots.append(self.slot_of(self.dut.acq_slot, 0))
         self.accepted[probe % SLICES] += 1
         cocotb.log.info("init sweep done after %d cycles, first acquire taken at once", sweep)
 
@@ -151,7 +157,8 @@ class Bench:
             gnt_conn = int(dut.gnt_conn.value)
             for p in range(PORTS):
                 if gnt_valid >> p & 1:
-                    self.check_grant(p, (gnt_conn >> (CONN_W * p)) & ((1 << CONN_W) - 1))
+                    self.check_grant(p, (gnt_conn >> (CONN_W * p)) & ((1 << CONN_W) - 1),
+                                     self.slot_of(dut.gnt_slot, p))
         self.drive_releases()
         taken = sum(self.accepted)
         self.drive_acquires(ready)
@@ -166,11 +173,25 @@ class Bench:
         assert stalled <= WATCHDOG_CYCLES, (
             f"watchdog: no grant and no acquire taken for {stalled} cycles at cycle {self.cycle}")
 
-    def check_grant(self, port, conn):
+    def slot_of(self, signal, port):
+        return (int(signal.value) >> (SLOT_W * port)) & ((1 << SLOT_W) - 1)
+
+    def check_grant(self, port, conn, slot):
         client = self.clients[port]
         assert client.waiting, f"port {port}: grant of {conn} with no acquire outstanding"
-        expect, accepted = client.waiting.popleft()
+        # A passing port keeps its request order per connection, the others keep it for all
+        index = 0
+        if self.passing >> port & 1:
+            index = next((i for i, (c, _) in enumerate(client.waiting) if c == conn), 0)
+        expect, accepted = client.waiting[index]
         assert conn == expect, f"port {port}: grant of {conn}, expected {expect} (request order)"
+        assert slot == client.slots[index], (
+            f"port {port}: grant of {conn} in lock slot {slot}, acquired in {client.slots[index]}")
+        if index:
+            self.passes += 1
+            self.log.append(("pass", self.cycle, port, conn))
+        del client.waiting[index]
+        del client.slots[index]
         assert conn not in self.holder, (
             f"port {port}: grant of {conn} while port {self.holder[conn]} holds it")
         value = int(self.gnt_ctx[port].value)
@@ -236,6 +257,7 @@ class Bench:
                         h[1] == client.offer for h in client.held):
                     self.repeats += 1
                 client.waiting.append((client.offer, self.cycle))
+                client.slots.append(self.slot_of(self.dut.acq_slot, p))
                 self.accepted[client.offer % SLICES] += 1
                 client.offer = None
         self.dut.acq_valid.value = valid
@@ -285,8 +307,8 @@ class Bench:
 
     def summary(self, name):
         mean = sum(self.latencies) / max(len(self.latencies), 1)
-        cocotb.log.info("%s: %d grants, latency mean %.1f, worst %d cycles",
-                        name, self.grants, mean, self.worst_latency)
+        cocotb.log.info("%s: %d grants, latency mean %.1f, worst %d cycles, %d passed",
+                        name, self.grants, mean, self.worst_latency, self.passes)
 
 
 async def setup(dut, seed):
@@ -423,6 +445,54 @@ async def reset_mid_traffic(dut):
     await bench.run(3000, "after reset")
     await bench.drain("reset_mid_traffic")
     bench.summary("reset_mid_traffic")
+
+
+@cocotb.test()
+async def grant_passes_held(dut):
+    """The transmit port's acquire of a free connection passes its acquire of a held one."""
+    bench = await setup(dut, 18)
+    tx, holder = 1, 2
+    assert bench.passing >> tx & 1, "the transmit port does not let grants pass"
+    bench.hold_range = (2, 4)
+    await bench.drain("grant_passes_held", quiet=True)
+    clients = bench.clients
+    offers = {p: deque() for p in range(PORTS)}
+    worst = 0
+    for round_number in range(8):
+        bench.picker = lambda client: offers[client.port].popleft() if offers[client.port] else None
+        held, free = bench.rng.sample(range(bench.conns), 2)
+        if round_number % 2:
+            free = held ^ 2
+
+        # Lock one connection on another port
+        offers[holder].append(held)
+        clients[holder].pinned.add(held)
+        await wait_for(bench, lambda: any(h[1] == held for h in clients[holder].held),
+                       "lock of the held connection")
+
+        # Ask for held, free, held, free on the transmit port
+        start = len(bench.log)
+        offers[tx].extend([held, free, held, free])
+        await wait_for(bench, lambda: sum(1 for e in bench.log[start:]
+                                          if e[0] == "grant" and e[2] == tx) == 2,
+                       "grants of the free connection")
+        frees = [e for e in bench.log[start:] if e[0] == "grant" and e[2] == tx]
+        assert [e[3] for e in frees] == [free, free], (
+            f"round {round_number}: transmit grants {[e[3] for e in frees]} while {held} is held")
+        assert len(clients[tx].waiting) == 2, "acquires of the held connection not waiting"
+        worst = max(worst, bench.latencies[-2])
+
+        # Free the held connection and check both of its grants follow, in order
+        clients[holder].release_at(held, bench.cycle)
+        await bench.drain("grant_passes_held", quiet=True)
+        grants = [e[3] for e in bench.log[start:] if e[0] == "grant" and e[2] == tx]
+        assert grants == [free, free, held, held], f"round {round_number}: grants {grants}"
+        cocotb.log.info("grant_passes_held: round %d, %d passed %d, first grant of it in %d cycles",
+                        round_number, free, held, bench.latencies[-4])
+    cocotb.log.info("grant_passes_held: %d grants passed an older acquire, worst first grant of "
+                    "the free connection %d cycles", bench.passes, worst)
+    assert bench.passes >= 16, f"only {bench.passes} grants passed an older acquire"
+    assert worst <= 6, f"a grant that passed took {worst} cycles"
 
 
 async def wait_for(bench, condition, what, limit=LATENCY_BOUND):
@@ -719,17 +789,22 @@ async def views_back_to_back(dut):
 VIEWS = [0x1F, 0x7F, 0x23, 0x40, 0x31, 0x7F]
 SPLIT_VIEWS = [0x1F, 0x1F, 0x03, 0x40, 0x20, 0x1F]
 
+# Ports whose grants may pass older acquires: the transmit port, as built, or every port
+TX_PASS = 0x02
+ALL_PASS = (1 << PORTS) - 1
+
 CASES = {
-    "conns64": (64, False, None),
-    "conns2048_macros": (2048, True, None),
-    "conns64_views": (64, False, VIEWS),
-    "conns64_split_views": (64, False, SPLIT_VIEWS),
+    "conns64": (64, False, None, TX_PASS),
+    "conns2048_macros": (2048, True, None, TX_PASS),
+    "conns64_views": (64, False, VIEWS, TX_PASS),
+    "conns64_split_views": (64, False, SPLIT_VIEWS, TX_PASS),
+    "conns64_all_pass": (64, False, None, ALL_PASS),
 }
 
 
 @pytest.mark.parametrize("case", CASES)
 def test_ctx_store(case):
-    conns, macros, views = CASES[case]
+    conns, macros, views, passing = CASES[case]
     sources = runner.read_filelist("isz_ctx_store.f")
     defines = {}
     if macros:
@@ -737,7 +812,7 @@ def test_ctx_store(case):
         defines["ISZ_ASAP7_MACROS"] = 1
     sources.append(str(HERE / "tb_ctx_store.sv"))
     build_name = f"ctx_store/{case}"
-    parameters = {"CONNS": conns}
+    parameters = {"CONNS": conns, "PASS": f"{PORTS}'h{passing:x}"}
     if views:
         packed = sum(v << (SEGS * p) for p, v in enumerate(views))
         parameters["VIEWS"] = f"{PORTS * SEGS}'h{packed:x}"
@@ -753,5 +828,6 @@ def test_ctx_store(case):
             "PYTHONPATH": os.pathsep.join([str(runner.ROOT / "dv"), str(HERE)]),
             "CTX_CONNS": str(conns),
             "CTX_VIEWS": ",".join(f"{v:x}" for v in views) if views else "",
+            "CTX_PASS": f"{passing:x}",
         },
     )
