@@ -2,7 +2,8 @@
 
 module isz_rate_port #(
     parameter int DEPTH = 32,
-    parameter int MAX_HELD = 4
+    parameter int MAX_HELD = 4,
+    parameter int ACQUIRE_DELAY = 6
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -64,6 +65,8 @@ module isz_rate_port #(
   logic  [        2:0]   retrig_promised;
   logic                  acquire;
   logic                  grant;
+  logic [ACQUIRE_DELAY-1:0] arriving;
+  logic                  ripe;
 
   assign room      = (int'(level) + ENGINE_SLOTS) < DEPTH;
   assign acquire   = acq_valid && acq_ready;
@@ -75,6 +78,16 @@ module isz_rate_port #(
   always_ff @(posedge clk) begin
     if (res_valid) result_conn[write_ptr] <= res.conn;
   end
+
+  // Hold each result back from the acquire for a few cycles. The same result wakes the
+  // connection in the scheduler, and its transmit acquire must be admitted first, so the
+  // decision does not wait for this lock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) arriving <= '0;
+    else arriving <= {arriving[ACQUIRE_DELAY-2:0], res_valid};
+  end
+
+  assign ripe = arriving[ACQUIRE_DELAY-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,7 +103,7 @@ module isz_rate_port #(
       if (acquire) acquire_ptr <= acquire_ptr + 1'b1;
       grant_ptr       <= grant_ptr_next;
       level           <= level + LEVEL_W'(res_valid) - LEVEL_W'(grant);
-      unacquired      <= unacquired + LEVEL_W'(res_valid) - LEVEL_W'(acquire);
+      unacquired      <= unacquired + LEVEL_W'(ripe) - LEVEL_W'(acquire);
       held            <= held + HELD_W'(acquire) - HELD_W'(grant);
       retrig_promised <= retrig_promised + 3'(acquire) - 3'(grant);
     end
