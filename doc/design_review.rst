@@ -377,11 +377,27 @@ sit in register-file macros. The changed plan was reviewed in the same way.
        connection an ACK just woke. With grants in port order the woken one
        waits, and the window chain takes 45 to 53 cycles.
      - High
-     - Grants keep port order per connection only and carry the client's
-       lock slot. Not built yet: grants still follow each port's request
-       order.
-     - dv/top/test_targets.py ``test_ack_to_decision_quiet``, a known issue
-       (49 to 184 cycles)
+     - Grants to the transmit port keep its request order per connection
+       only. An acquire whose line is held or still filling drops out of the
+       port's offer, a younger acquire of another connection is granted
+       first, and the grant carries the lock slot (``gnt_slot``), by which
+       ``isz_tx_decide`` finds its event. The decide stages then follow the
+       grant order. The other ports keep their request order, because their
+       pipelines match grants by it. The rate port acquires a result 6 cycles
+       after it arrives, so the transmit acquire that the same result wakes
+       is admitted first.
+     - dv/unit/ctx_store ``grant_passes_held`` (the transmit port asks for a
+       held connection, a free one, the held one and the free one again, and
+       both free grants come first, in 5 cycles), the ``conns64_all_pass``
+       build of every case with passing on all six ports, the store's order
+       assertions, and make model (the context-store model with a passing
+       port). At the top level dv/top/test_targets.py
+       ``test_ack_to_decision`` and ``test_ack_to_decision_quiet``, both
+       known issues. With one other pair busy the window case now takes 23
+       to 116 cycles (33 to 171 before), because the receive port still
+       grants in its request order and an ACK's acquire waits behind that
+       port's acquire of a busy connection. The receive processor takes its
+       grants in request order, so passing is not turned on for it
    * - 3
      - Four ACKs on consecutive cycles each free 8 descriptors, and the walks
        hold their locks about 30 cycles, past the 8-cycle bound.

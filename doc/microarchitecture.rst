@@ -102,7 +102,16 @@ and-or gate a bit on the grant path.
 
 Each client port (``isz_ctx_port``) has four lock slots. An acquire takes a
 free slot, waits in the port's wait queue until its slice admits it, and then
-waits in the port's order queue for its grant. A direct port's slot is free
+waits for its grant. Admission keeps each port's request order. A port that
+is built with grant passing (``PASS``, only the transmit port) is granted any
+of its admitted acquires whose line is ready, oldest first, so an acquire of a
+connection held by another port or still being filled never delays the
+port's acquires of other connections. Acquires of one connection still come
+back in request order, because the line's waiter queue is in admission order.
+``acq_slot`` names the slot an accepted acquire takes and ``gnt_slot`` the
+slot of each grant, and a passing client finds its event by that slot. The
+other ports keep request order for every grant, through an order queue of
+admitted slots. A direct port's slot is free
 again in the cycle after its release. A buffered release frees its slot when
 the slice reads it from the buffer, and a new acquire in that slot is admitted
 only after the release is written, because the slot also names the waiter at
@@ -146,7 +155,12 @@ Admission
 Grants
    The head of a line's waiter queue is granted once the line is filled and
    the previous owner's release is in the dirty copy. A slice makes one grant
-   a cycle. The grant reads the segments of the port's view, each from the
+   a cycle, round robin over the ports that offer one. An in-order port
+   offers its oldest admitted acquire. A passing port offers an acquire in
+   the cycle after its admission and then only while the slice reports it at
+   the head of a ready line. That report is a flop, so an acquire that had to
+   wait is offered a cycle after its line frees up, and the selection stays
+   off the grant read path. The grant reads the segments of the port's view, each from the
    copy its dirty bit names. A port's ``gnt_ctx`` is the output of the slice
    that granted it, chosen by a flop set in the grant cycle, so ``gnt_ctx``
    is valid only while ``gnt_valid`` is high.
@@ -170,7 +184,9 @@ Releases
    Fills write the other copy and never delay a release.
 
 At an idle store a hit is granted 2 cycles after the acquire and a miss 4
-cycles after it, with or without a dirty victim.
+cycles after it, with or without a dirty victim. The store's assertions check
+that no grant passes an older acquire of its own connection on any port, or
+any older acquire on an in-order port, and that each lock has one holder.
 
 The following table gives what each macro of one slice does in a cycle.
 
@@ -406,6 +422,13 @@ Transmit event (``isz_tx_sched``)
    the plan-stage register and in a 4-entry RAM that the build stage reads
    one event ahead. The release carries SND, TXN and RCV.
 
+   Grants to the transmit port may pass its older acquires, so the decide
+   stage records the event of each lock slot when the acquire is taken and
+   finds the event of a grant by ``gnt_slot``. Events take any free slot of
+   the four. The plan, read and build stages follow the grant order, which
+   a 4-entry ring of event numbers keeps, so an event on a free connection
+   is never held up by one whose connection a walk holds.
+
 Received header (``isz_rx_proc``)
    Data and pull requests are checked against the window, duplicates are
    re-acknowledged, and new arrivals set the received bit, allocate a TTT
@@ -470,7 +493,11 @@ Rate result (``isz_rate_port``)
    The rate table in the scheduler is written directly by the engine. The
    rate port acquires the connection, writes the CC segment if the
    generation still matches, clears ``pending``, and on ``retrigger`` sends
-   one more event from the stored sample. Its view
+   one more event from the stored sample. Each result becomes eligible for
+   its acquire 6 cycles after it arrives (``ACQUIRE_DELAY``). The same
+   result may wake the connection in the scheduler, and the delay lets that
+   transmit acquire be admitted first, so the decision does not wait behind
+   the rate port's own hold. Its view
    (``isz_rue_pkg::rate_view_t``) is the CC segment and the CTL segment,
    whose generation and state decide whether the result applies. It
    releases only CC.

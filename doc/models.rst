@@ -41,13 +41,16 @@ can be outstanding at once.
      - 66 s
      - No error, liveness holds
    * - ``ctx_store``
-     - 1,562,714
-     - 4 s
+     - 1,566,330
+     - 59 s
      - No error, every grant within 16 cycles
 
-The figures come from one run of ``make model`` after the direct port, the
-views and the write stage were added to the context-store model, while a CI
-run kept the machine busy. The two protocol checks run at the same time. More than half of a protocol check's time goes into
+The protocol figures come from one run of ``make model`` after the direct
+port, the views and the write stage were added to the context-store model,
+while a CI run kept the machine busy. The ``ctx_store`` figure comes from a
+run of its verifier alone after port 0 was made a passing port, with the
+machine under a load of about 27 from other simulations, which is why it
+took 59 s where the previous version took 4 s. The two protocol checks run at the same time. More than half of a protocol check's time goes into
 proving the liveness property after the states have been explored.
 
 Protocol model
@@ -187,7 +190,8 @@ client ports. Connections 0 and 2 share one SRAM bank and connection 1 has
 the other. Each port can have two acquires outstanding, and a run has three
 acquires in all. A context has two segments, and a release writes any subset
 of them. A client holds a lock for one or two cycles. Ports 0 and 1 see one segment each, and port 2 is the direct port, which
-sees both and stands for the configuration client. A release of ports 0
+sees both and stands for the configuration client. Port 0 is the passing
+port and stands for the transmit client. A release of ports 0
 and 1 first parks, as it does in the port's release buffer, and a write
 stage writes one parked release a cycle into its line. The direct port
 writes its release into the line in its own cycle, and the write stage then
@@ -199,6 +203,10 @@ its mask). The clock step then does the following, in this order:
 1. Grants are decided from the state at the start of the cycle. A port gets a
    grant when it holds no lock and has no parked release, its oldest acquire
    heads the waiter queue of its line, and the line is filled and unlocked.
+   The passing port may instead be granted any admitted acquire that heads
+   its line's queue, provided no older acquire of the port is for the same
+   connection. The model chooses among such acquires freely, and grants one
+   whenever one qualifies.
 2. Each bank retires the fills whose latency has run out and serves the
    oldest operation in its queue. Fill data arrives two cycles after the
    bank access.
@@ -227,9 +235,9 @@ The model checks these properties:
 * Data. Every grant returns the segments of the connection's last release.
   Each copy of a segment (line, write-back queue, SRAM) carries a flag that
   says whether it holds the latest value.
-* Order. Grants for a connection come in admission order. Grants to a port
-  come in its request order, because only a port's oldest acquire can be
-  granted.
+* Order. Grants for a connection come in admission order. Grants to ports 1
+  and 2 come in their request order, and grants to the passing port in its
+  request order per connection.
 * Progress. Every acquire is granted within 16 cycles of the cycle in which
   it was presented. Checks with a limit of 15 cycles fail, so 16 is the
   worst case at this size. The bound also rules out deadlock, since each run

@@ -649,15 +649,18 @@ KNOWN_ISSUES = {
                        "on a few connections without progress for 41,000 cycles",
     "test_pacing": "81.1 % of gaps within 64 ns of the pacing interval (p99 1,097 ns late), "
                    "none early",
-    "test_ack_to_decision": "at full load a data-window ACK reaches the next push in 457 to 488 "
+    "test_ack_to_decision": "at full load a data-window ACK reaches the next push in 67 to 845 "
                             "cycles port to port, two more get none within 1,000 cycles, and the "
                             "congestion-window probe's window falls to 2 packets with 3 in "
-                            "flight, so its cases are not measured",
-    "test_ack_to_decision_quiet": "an ACK reaches the next push in 49 to 184 cycles port to "
-                                  "port in the window case, 23 to 202 in flight and 163 to 166 "
-                                  "in the cwnd case, because a transmit acquire waits behind "
-                                  "earlier acquires of busy connections, and one in-flight push "
-                                  "is not sent within 1,000 cycles",
+                            "flight, so its cases are not measured. The receive port still "
+                            "grants in its request order",
+    "test_ack_to_decision_quiet": "an ACK reaches the next push in 23 to 116 cycles port to "
+                                  "port in the window case, 23 to 112 in flight and 89 to 139 "
+                                  "in the cwnd case, because the ACK's receive acquire waits up "
+                                  "to 95 cycles behind that port's older acquire of the busy "
+                                  "connection (the receive processor takes grants in request "
+                                  "order) and timer walks hold the probe 11 to 44 cycles. One "
+                                  "decision used the old window, 6 in flight against 4.68 packets",
 }
 
 

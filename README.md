@@ -102,7 +102,7 @@ configuration struct.
 | Standard cells of the 256-connection build | 400,000, and 60,000 per unit | 336,595 and 984 macros (context store 60,703, transaction sublayer 55,988, receive processor 55,921, scheduler 52,068, every other unit under 33,000) | `make synth` |
 | Layout of the 256-connection units | every net routed, no DRC violation, no negative slack at WC and BC | not met, see `syn/README.rst` (registers fail global routing, timer wheel and rate port did not finish routing) | `make pnr` |
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 82 s | `make model` |
-| Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port and views, 3 acquires per run | no error, bounded grant | 1,562,714 states, 4 s, every grant within 16 cycles | `make model` |
+| Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port, a passing port and views, 3 acquires per run | no error, bounded grant | 1,566,330 states, 59 s on a loaded machine, every grant within 16 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs | `make formal` |
 | Mutant rows of common, rue, loss, tx_sched, timer_wheel, ctx_store, rx_proc and txn | every row killed or proved equivalent, at most two waived | 26 killed, 1 equivalent (M10, eqy), 1 waived (M31) | `make mutants` |
 | Line and branch coverage of the RTL, from the coverage builds of the CI test run | 90 % each | 97.6 % of lines, 97.7 % of branches, 3 of 3 cover properties hit; the receive and ACK decision packages are not measured | `make test coverage TEST_COVERAGE=1` |
@@ -123,7 +123,7 @@ module and do not fail `make test`.
 |---|---|
 | throughput target | `test_throughput` fails: 0.219 packets per cycle each way over 200,000 cycles against 0.25 before the last merges. In the latest CI run the drain found 11 transactions on two connections (b:563, b:611) without progress for 41,000 cycles. An earlier run on the merged receive processor stopped at 800,660 ns on the scheduler assertion `a_claim_from_data_list`. |
 | pacing target | `test_pacing` fails: 24.6 % of paced pushes within 64 ns of their pacing time, p99 4,331 ns late, against 81.1 % and 1,097 ns before this round of changes. The cause of the fall was not traced. Candidates are the immediate retransmit arms that now stand in for skipped ACK follow-ups, and the timer-queue place that every BACK and EACK now reserves. The release buffer is first in, first out, so its head waits on its gap while others queue behind it, and timer arms stall the scheduler. |
-| ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail: up to 612 cycles at full load, with some pushes not sent within 1,000 cycles, and 145 to 202 cycles with one other pair busy. In one case three pushes were in flight with a window of two packets. A transmit acquire waits behind earlier acquires of busy connections, because the context store grants each port in its request order. |
+| ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail: up to 845 cycles at full load, with some pushes not sent within 1,000 cycles, and up to 116 (window), 112 (in flight) and 139 (cwnd) cycles with one other pair busy. In one case three pushes were in flight with a window of two packets. Grants to the transmit port now pass its older acquires of held connections, but the receive port still grants in its request order, so an ACK's acquire waits up to 95 cycles behind that port's acquire of a busy connection. Timer walks hold a connection for up to 44 cycles, against the 8-cycle bound. |
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
 | tail-loss probe | The probe timer of the specification (resend the most recently sent packet after max(`probe_min_ns`, 2 x smoothed RTT) without an ACK) is not built in `isz_loss`. Only RACK and the retransmit timeout resend. |
 | spurious resends | Before a connection's first RTT sample, RACK judges against a RACK time of zero, so a packet sent in the half of the 32-bit range below a wrap counts as lost one reorder window after it leaves. Leaving RACK out until the first sample made `test_retransmit_limit` stall, because no probe timer stands in, so `loss_no_rack_sample` in `dv/unit/loss` stays an expected failure. |
