@@ -42,15 +42,15 @@ can be outstanding at once.
      - No error, liveness holds
    * - ``ctx_store``
      - 1,566,330
-     - 59 s
-     - No error, every grant within 16 cycles
+     - 20 s
+     - No error, every grant within 15 cycles
 
 The protocol figures come from one run of ``make model`` after the direct
 port, the views and the write stage were added to the context-store model,
 while a CI run kept the machine busy. The ``ctx_store`` figure comes from a
 run of its verifier alone after port 0 was made a passing port, with the
 machine under a load of about 27 from other simulations, which is why it
-took 59 s where the previous version took 4 s. The two protocol checks run at the same time. More than half of a protocol check's time goes into
+took 20 s where the previous version took 4 s. The two protocol checks run at the same time. More than half of a protocol check's time goes into
 proving the liveness property after the states have been explored.
 
 Protocol model
@@ -238,9 +238,9 @@ The model checks these properties:
 * Order. Grants for a connection come in admission order. Grants to ports 1
   and 2 come in their request order, and grants to the passing port in its
   request order per connection.
-* Progress. Every acquire is granted within 16 cycles of the cycle in which
-  it was presented. Checks with a limit of 15 cycles fail, so 16 is the
-  worst case at this size. The bound also rules out deadlock, since each run
+* Progress. Every acquire is granted within 15 cycles of the cycle in which
+  it was presented. Checks with a limit of 14 cycles fail, so 15 is the
+  worst case at this size. Before port 0 could pass, the worst case was 16. The bound also rules out deadlock, since each run
   has a finite number of acquires.
 * A connection sits in at most one line.
 
@@ -248,7 +248,7 @@ What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The second slice, 16 lines, six ports, holds of up to 8 cycles and four
-  banks. The 16-cycle bound holds for this size only.
+  banks. The 15-cycle bound holds for this size only.
 * A fourth acquire. With four acquires and parked releases the check
   explored more than 27 million states and ran past five minutes, so a run
   has three. Four acquires were checked before releases parked, with a

@@ -11,7 +11,7 @@ const
   FILL_LATENCY: 2;
   HOLD_MAX: 2;
   QUEUE: 4;
-  WAIT_BOUND: 16;
+  WAIT_BOUND: 15;
   DIRECT_PORT: 2;
   PASS_PORT: 0;
 

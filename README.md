@@ -102,7 +102,7 @@ configuration struct.
 | Standard cells of the 256-connection build | 400,000, and 60,000 per unit | 336,595 and 984 macros (context store 60,703, transaction sublayer 55,988, receive processor 55,921, scheduler 52,068, every other unit under 33,000) | `make synth` |
 | Layout of the 256-connection units | every net routed, no DRC violation, no negative slack at WC and BC | not met, see `syn/README.rst` (registers fail global routing, timer wheel and rate port did not finish routing) | `make pnr` |
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 82 s | `make model` |
-| Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port, a passing port and views, 3 acquires per run | no error, bounded grant | 1,566,330 states, 59 s on a loaded machine, every grant within 16 cycles | `make model` |
+| Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port, a passing port and views, 3 acquires per run | no error, bounded grant | 1,566,330 states, 20 s on a loaded machine, every grant within 15 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs | `make formal` |
 | Mutant rows of common, rue, loss, tx_sched, timer_wheel, ctx_store, rx_proc and txn | every row killed or proved equivalent, at most two waived | 26 killed, 1 equivalent (M10, eqy), 1 waived (M31) | `make mutants` |
 | Line and branch coverage of the RTL, from the coverage builds of the CI test run | 90 % each | 97.6 % of lines, 97.7 % of branches, 3 of 3 cover properties hit; the receive and ACK decision packages are not measured | `make test coverage TEST_COVERAGE=1` |
