@@ -24,11 +24,11 @@ module isz_rx_proc #(
     output isz_pkg::conn_t                                   acq_conn,
     input  logic                                             gnt_valid,
     input  isz_pkg::conn_t                                   gnt_conn,
-    input  isz_rx_pkg::rx_view_t                             gnt_ctx,
+    input  isz_pkg::ctx_t                                    gnt_ctx,
     output logic                                             rel_valid,
     output isz_pkg::conn_t                                   rel_conn,
     output isz_pkg::seg_mask_t                               rel_mask,
-    output isz_rx_pkg::rx_view_t                             rel_ctx,
+    output isz_pkg::ctx_t                                    rel_ctx,
     // Deliveries and completions
     output logic                                             rxd_valid,
     output dlv_t                                             rxd,
@@ -54,6 +54,7 @@ module isz_rx_proc #(
     input  logic                                             wake_ready,
     output isz_pkg::wake_t                                   wake,
     // Timer requests
+    input  isz_pkg::order_t                                  order,
     output logic                                             arm_valid,
     input  logic                                             arm_ready,
     output isz_pkg::arm_t                                    arm,
@@ -240,7 +241,7 @@ module isz_rx_proc #(
   rx_place_t                    place_bypass;
   logic                         place_hit;
   logic [$bits(rx_place_t)-1:0] place_word;
-  logic [ $bits(rx_view_t)-1:0] c_view_word;
+  logic [    $bits(ctx_t)-1:0] c_view_word;
 
   assign gnt_place.rwin          = gnt_ctx.rwin;
   assign gnt_place.peer_rcv_base = gnt_ctx.peer.rcv_base;
@@ -277,7 +278,7 @@ module isz_rx_proc #(
 
   isz_ram_1r1w #(
       .DEPTH         (SLOTS),
-      .WIDTH         ($bits(rx_view_t)),
+      .WIDTH         ($bits(ctx_t)),
       .MACRO_MIN_BITS(1024)
   ) u_slot_views (
       .clk  (clk),
@@ -568,13 +569,13 @@ module isz_rx_proc #(
   );
 
   // Decide the event
-  rx_view_t c_ctx;
+  ctx_t c_ctx;
   rx_act_t recv_act;
   rx_act_t ack_act;
   rx_act_t c_act;
   logic    c_is_ack;
 
-  assign c_ctx      = rx_view_t'(c_view_word);
+  assign c_ctx      = ctx_t'(c_view_word);
   assign c_itt_need = c_cls.itt_read && c_cls.itt_in_range;
   assign c_ttt_need = c_cls.ttt_read;
   assign c_is_ack   = c_evt.ptype == PT_BACK || c_evt.ptype == PT_EACK || c_evt.ptype == PT_NACK;
@@ -768,7 +769,7 @@ module isz_rx_proc #(
   assign ttt_free_idx = d_act.ttt_free_idx;
 
   // Advance the receive windows on release
-  rx_view_t release_ctx;
+  ctx_t release_ctx;
   psn_t rcv_base;
   psn_t ack_base;
   psn_t req_base;
@@ -896,10 +897,12 @@ module isz_rx_proc #(
     wake_in.conn     = d_conn;
     wake_in.ack      = d_first_act.wake_ack;
 
+    arm_in.order     = order;
     arm_in.id        = {d_conn, fu_skip ? TK_RETX : d_first_act.arm_kind};
     arm_in.cancel    = 1'b0;
     arm_in.deadline  = fu_skip ? now : d_first_act.arm_deadline;
 
+    reclaim_in.order    = order;
     reclaim_in.id       = {d_conn, TK_RECLAIM};
     reclaim_in.cancel   = 1'b0;
     reclaim_in.deadline = d_first_act.reclaim_deadline;
@@ -1008,8 +1011,12 @@ module isz_rx_proc #(
       .level  (reclaim_level)
   );
 
-  // Keep a stalled reclaim arm on the port until it is taken
-  assign pick_reclaim = reclaim_arm_valid && (!ack_arm_valid || reclaim_stalled);
+  // Offer the older head, and keep a stalled reclaim arm on the port until it is taken
+  order_t reclaim_gap;
+
+  assign reclaim_gap  = reclaim_arm.order - ack_arm.order;
+  assign pick_reclaim = reclaim_arm_valid &&
+      (!ack_arm_valid || reclaim_stalled || reclaim_gap[ORDER_W-1]);
   assign arm_valid    = ack_arm_valid || reclaim_arm_valid;
   assign arm          = pick_reclaim ? reclaim_arm : ack_arm;
 
