@@ -102,7 +102,7 @@ configuration struct.
 | Standard cells of the 256-connection build | 400,000, and 60,000 per unit | 336,595 and 984 macros (context store 60,703, transaction sublayer 55,988, receive processor 55,921, scheduler 52,068, every other unit under 33,000) | `make synth` |
 | Layout of the 256-connection units | every net routed, no DRC violation, no negative slack at WC and BC | not met, see `syn/README.rst` (registers fail global routing, timer wheel and rate port did not finish routing) | `make pnr` |
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 82 s | `make model` |
-| Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port and views, 3 acquires per run | no error, bounded grant | 1,562,714 states, 4 s, every grant within 16 cycles | `make model` |
+| Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port, a passing port and views, 3 acquires per run | no error, bounded grant | 1,566,330 states, 20 s on a loaded machine, every grant within 15 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs | `make formal` |
 | Mutant rows of common, rue, loss, tx_sched, timer_wheel, ctx_store, rx_proc and txn | every row killed or proved equivalent, at most two waived | 26 killed, 1 equivalent (M10, eqy), 1 waived (M31) | `make mutants` |
 | Line and branch coverage of the RTL, from the coverage builds of the CI test run | 90 % each | 97.6 % of lines, 97.7 % of branches, 3 of 3 cover properties hit; the receive and ACK decision packages are not measured | `make test coverage TEST_COVERAGE=1` |
@@ -123,7 +123,7 @@ module and do not fail `make test`.
 |---|---|
 | throughput target | `test_throughput` fails: 0.175 and 0.172 TX, 0.166 and 0.158 RX packets per cycle over the 200,000-cycle window against 0.25, falling from about 0.235 in its first 10,000 cycles. Loss recovery serves one walk at a time, 0.047 a cycle at about 21 cycles each. Its follow-up queue is full in 98 % of cycles, so headers that need a follow-up place hold the receive port (stalled in 84 % of cycles), and retransmit-timer fires wait at the timer wheel's output in 93 % of cycles, so ACK-timer and retransmit-timer fires were seen 32 and 50 us after their deadlines. The receive backlog raises RTT samples to about 170 us and windows fall below one packet. In the drain, 11 transactions on a:352, b:563 and b:611 wait on pacing intervals of 215 to 434 us, longer than the watchdog's 41,000 cycles. They are paced, not stranded: scheduler membership, `tx_blocked`, the pool-wait lists and the retransmit timer were traced for each of them. ACKs that answer NACK queries echo an old T1, so the RTT estimate keeps rising while a connection is idle. An earlier run stopped at 800,660 ns on the scheduler assertion `a_claim_from_data_list`, which these runs did not reach. |
 | pacing target | `test_pacing` fails: 50.2 % of paced pushes within 64 ns of their pacing time, p99 2,577 ns late, none early (81.1 % and 1,097 ns before this round of changes). Headers leave the release buffer within 42 ns of their T1, so the lateness comes from late decisions. Every BACK and EACK now reserves a place in the receive processor's timer queue, and a skipped ACK follow-up arms the retransmit timer for now. Those arms keep the timer wheel busy with fires, so ACKs wait up to 2,407 cycles at the receive port (at most 7 with the earlier skips). The same build with skips that leave the walk to the retransmit timer, as before this round, reaches 79.8 % (p99 1,289 ns). Its remaining late gaps are also late decisions, whose cause was not traced. |
-| ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail: up to 612 cycles at full load, with some pushes not sent within 1,000 cycles, and 145 to 202 cycles with one other pair busy. In one case three pushes were in flight with a window of two packets. A transmit acquire waits behind earlier acquires of busy connections, because the context store grants each port in its request order. |
+| ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail: up to 845 cycles at full load, with some pushes not sent within 1,000 cycles, and up to 116 (window), 112 (in flight) and 139 (cwnd) cycles with one other pair busy. In one case three pushes were in flight with a window of two packets. Grants to the transmit port now pass its older acquires of held connections, but the receive port still grants in its request order, so an ACK's acquire waits up to 95 cycles behind that port's acquire of a busy connection. Timer walks hold a connection for up to 44 cycles, against the 8-cycle bound. |
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
 | tail-loss probe | The probe timer of the specification (resend the most recently sent packet after max(`probe_min_ns`, 2 x smoothed RTT) without an ACK) is not built in `isz_loss`. Only RACK and the retransmit timeout resend. |
 | spurious resends | Before a connection's first RTT sample, RACK judges against a RACK time of zero, so a packet sent in the half of the 32-bit range below a wrap counts as lost one reorder window after it leaves. Leaving RACK out until the first sample made `test_retransmit_limit` stall, because no probe timer stands in, so `loss_no_rack_sample` in `dv/unit/loss` stays an expected failure. |
