@@ -19,7 +19,13 @@ def top_sources():
         common = runner.read_filelist("common.f")
         others = sorted(p for p in rtl.glob("isz_*.sv") if not p.name.endswith("_pkg.sv"))
         sources = [str(p) for p in packages] + common + [str(p) for p in others]
-    return sources
+    return sources + cover_sources()
+
+
+def cover_sources():
+    """The cover point modules and their binds, for the top-level builds only."""
+    listed = TOP_DIR.parent / "cover" / "cover.f"
+    return [str(listed.parent / line.strip()) for line in listed.read_text().splitlines() if line.strip()]
 
 
 def run_harness(test_module, toplevel, build_name, testcase, conns, full_size=False):
