@@ -35,6 +35,53 @@ EXCLUDED_FILES = {
                           "not measured",
 }
 
+# Test plan, whose cover point table names every point that must be hit
+PLAN = ROOT / "doc" / "test_plan.rst"
+PLAN_TABLE = "Cover points"
+KNOWN_TABLE = "Cover points not hit"
+COVER_DIR = "dv/cover/"
+
+
+def plan_table(text, title):
+    """Return the rows of the list-table with this title, each a list of cell texts."""
+    rows = []
+    inside = False
+    for line in text.splitlines():
+        if line.startswith(".. list-table::"):
+            inside = line.split("::", 1)[1].strip() == title
+            continue
+        if not inside:
+            continue
+        if line and not line.startswith(" "):
+            break
+        stripped = line.strip()
+        if stripped.startswith("* - "):
+            rows.append([stripped[4:]])
+        elif stripped.startswith("- ") and rows:
+            rows[-1].append(stripped[2:])
+        elif stripped and rows and not stripped.startswith(":"):
+            rows[-1][-1] += " " + stripped
+    return rows
+
+
+def plan_points():
+    """Return the plan's cover points with their expected tests, and its known issues."""
+    if not PLAN.exists():
+        return None, None
+    text = PLAN.read_text()
+    points = {}
+    for row in plan_table(text, PLAN_TABLE):
+        name = row[0].strip("` ")
+        if name.startswith("cover_"):
+            points[name] = row[-1]
+    known = {}
+    for row in plan_table(text, KNOWN_TABLE):
+        name = row[0].strip("` ")
+        if name.startswith("cover_"):
+            known[name] = row[-1] if len(row) > 1 else ""
+    return points, known
+
+
 # Lists whose files a unit owns, first match wins, the rest are top-level glue
 UNIT_ORDER = ["common", "ctx_store", "timer_wheel", "rue", "txn", "rx_proc", "loss", "tx_sched",
               "regs"]
@@ -126,6 +173,7 @@ def main():
     excluded = defaultdict(int)
     covers = defaultdict(int)
     excluded_lines = defaultdict(int)
+    plan_hits = defaultdict(int)
     unparsed = 0
     for text in merged.read_text(errors="replace").splitlines():
         if not text.startswith("C "):
@@ -137,6 +185,8 @@ def main():
         fields, count = point
         path = relative(fields.get("f", ""))
         kind = fields.get("t", "")
+        if path.startswith(COVER_DIR) and (kind == "user" or fields.get("page", "").startswith("v_user")):
+            plan_hits[fields.get("o", fields.get("n"))] += count
         if not path.startswith("rtl/"):
             prefix = next((p for p in EXCLUDED if path.startswith(p)), path)
             excluded[prefix] += 1
@@ -185,6 +235,29 @@ def main():
     report.append(f"{'cover':<12} {covered:>6}/{len(covers):<6} cover properties hit")
     for (path, line, name), count in sorted(covers.items()):
         report.append(f"  {path}:{line} {name}: {count} hits")
+    points, known = plan_points()
+    plan_missed = []
+    plan_unmeasured = []
+    if points is None:
+        report.append(f"test plan: {PLAN.relative_to(ROOT)} is missing, so no cover point was checked")
+    else:
+        hit_points = sum(plan_hits.get(name, 0) > 0 for name in points)
+        report.append(f"{'plan':<12} {hit_points:>6}/{len(points):<6} test plan cover points hit")
+        for name, test in points.items():
+            if name not in plan_hits:
+                state = "not measured"
+                plan_unmeasured.append(name)
+            elif plan_hits[name] == 0:
+                state = "known issue, not hit" if name in known else "not hit"
+                if name not in known:
+                    plan_missed.append(name)
+            else:
+                state = f"{plan_hits[name]} hits"
+            report.append(f"  {name:<28} {state:<22} {test}")
+        for name in sorted(set(plan_hits) - set(points)):
+            report.append(f"  {name:<28} {plan_hits[name]} hits, not in the test plan")
+        for name in sorted(set(known) - set(points)):
+            report.append(f"  {name:<28} listed as a known issue but not in the cover point table")
     report.append("")
     report.append("Not counted:")
     for prefix, reason in EXCLUDED.items():
@@ -213,14 +286,19 @@ def main():
     line_percent = percent(lines_hit, lines_all)
     branch_percent = percent(branches_hit, branches_all)
     missed = [name for (_, _, name), count in covers.items() if count == 0]
-    met = line_percent >= TARGET and branch_percent >= TARGET and not unseen and not missed
+    met = (line_percent >= TARGET and branch_percent >= TARGET and not unseen and not missed
+           and points is not None and not plan_missed and not plan_unmeasured)
     if unseen:
         print(f"coverage: {len(unseen)} RTL files were not measured")
     if missed:
         print(f"coverage: cover properties never hit: {', '.join(missed)}")
-    print("coverage: no test plan lists cover points yet, so only the cover properties in rtl/"
-          " are checked")
-    print(f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, target {TARGET:.0f}%,"
+    if plan_unmeasured:
+        print(f"coverage: test plan cover points with no data: {', '.join(plan_unmeasured)}")
+    if plan_missed:
+        print(f"coverage: test plan cover points never hit: {', '.join(plan_missed)}")
+    plan = (f", plan cover points {sum(plan_hits.get(name, 0) > 0 for name in points)} of {len(points)}"
+            f" hit ({len(known)} known issues)" if points is not None else ", no test plan")
+    print(f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, target {TARGET:.0f}%{plan},"
           f" {'met' if met else 'not met'}")
     if args.tests_status != 0:
         print(f"coverage: the test run ended with status {args.tests_status}")
