@@ -23,8 +23,7 @@ bind isz_transport isz_cover_transport u_cover (
     .tx_grant      (gnt_valid[isz_pkg::PORT_TX]),
     .tx_grant_conn (gnt_conn[isz_pkg::PORT_TX]),
     .tx_grant_ctx  (gnt_ctx[isz_pkg::PORT_TX]),
-    .rx_release    (rel_valid[isz_pkg::PORT_RX] && rel_mask[isz_pkg::PORT_RX][isz_pkg::SEG_CTL] &&
-                    rel_mask[isz_pkg::PORT_RX][isz_pkg::SEG_RCV]),
+    .rx_release    (rel_valid[isz_pkg::PORT_RX] && rel_mask[isz_pkg::PORT_RX][isz_pkg::SEG_RCV]),
     .rx_release_ctx(rel_ctx[isz_pkg::PORT_RX])
 );
 

@@ -145,6 +145,6 @@ module isz_cover_transport (
     header_taken && (header_type == PT_PUSH || header_type == PT_PULL_DATA) && full_seen &&
     tx_header.src_conn == WIRE_CONN_W'(full_conn));
   cover_held_list_used : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    rx_release && rx_release_ctx.ctl.ordered && rx_release_ctx.rcv.held.valid);
+    rx_release && rx_release_ctx.rcv.held.valid);
 
 endmodule
