@@ -167,6 +167,17 @@ def main():
             print(f"coverage: {command[1]} of verilator_coverage failed")
             sys.exit(1)
 
+    # Note which runs hit each plan cover point
+    hit_by = defaultdict(set)
+    for run in runs:
+        case = run.stem.rsplit("-", 1)[0]
+        for text in run.read_text(errors="replace").splitlines():
+            if "v_user" not in text or COVER_DIR not in text:
+                continue
+            point = parse_point(text)
+            if point and point[1] > 0 and relative(point[0].get("f", "")).startswith(COVER_DIR):
+                hit_by[point[0].get("o", point[0].get("n"))].add(case)
+
     # Sum each point over instances and builds
     line_hits = defaultdict(int)
     branch_hits = defaultdict(int)
@@ -253,7 +264,9 @@ def main():
                     plan_missed.append(name)
             else:
                 state = f"{plan_hits[name]} hits"
-            report.append(f"  {name:<28} {state:<22} {test}")
+            report.append(f"  {name:<28} {state:<22} expected in {test.replace('`', '')}")
+            if hit_by.get(name):
+                report.append(f"  {'':<28} hit by {', '.join(sorted(hit_by[name]))}")
         for name in sorted(set(plan_hits) - set(points)):
             report.append(f"  {name:<28} {plan_hits[name]} hits, not in the test plan")
         for name in sorted(set(known) - set(points)):
