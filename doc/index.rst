@@ -18,6 +18,8 @@ Isonzo-RDMA documentation
      - Faults found in review, their fixes and the tests that cover them
    * - `Protocol models <models.rst>`_
      - The rumur models of the protocol and the context-store pipeline
+   * - `Test plan <test_plan.rst>`_
+     - Cover points, the tests expected to hit them and the measured hits
    * - `Formal proofs <formal.rst>`_
      - The proved properties of the common parts
    * - `Synthesis <../syn/README.rst>`_
