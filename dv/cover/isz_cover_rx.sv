@@ -14,7 +14,10 @@ module isz_cover_rx (
     input isz_pkg::ttt_state_e        entry_after,
     input logic                       entry_free,
     input logic                       itt_write,
+    // Only the resync, duplicate and drop events are sampled
+    // verilator lint_off UNUSEDSIGNAL
     input isz_pkg::cnt_evt_t          cnt
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   import isz_pkg::*;

@@ -1,5 +1,7 @@
 // Transport cover points
 
+// Only a few fields of the headers, contexts and counter events are sampled
+// verilator lint_off UNUSEDSIGNAL
 module isz_cover_transport (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -26,6 +28,7 @@ module isz_cover_transport (
     input logic                                     rx_release,
     input isz_pkg::ctx_t                            rx_release_ctx
 );
+  // verilator lint_on UNUSEDSIGNAL
 
   import isz_pkg::*;
 
