@@ -874,7 +874,11 @@ and the window size is 128 or 32.
      - New. Handled by its type as below.
 
 A resync is placed in the same way, and `Resync`_ gives its outcome inside
-the window. ACKs, NACKs and NACK queries are not placed in a window.
+the window. A resync below the request window is the exception. The request
+base passes a pull as soon as the pull is received, but its TTT entry stays
+until the pull is answered, so such a resync is treated as one for a received
+PSN. When no entry of the connection holds the PSN any longer, it is a
+duplicate. ACKs, NACKs and NACK queries are not placed in a window.
 
 The out-of-window, order-wait and none-pending NACKs have one slot each per
 connection. When a second NACK of one of these kinds is owed before the

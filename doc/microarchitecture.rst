@@ -641,9 +641,10 @@ decided, and stage D then holds the changed view until the release.
        residence, adds the RNR delay to the time, reads the PSN map and,
        for pull data, pull resyncs and RNR or CIE NACKs, the ITT entry
    * - B
-     - Follows the PSN map and reads the TTT entry for a push retry or a
-       resync of a received PSN. A spare place takes the event from stage A
-       when B stalls, so stage A moves on a registered room.
+     - Follows the PSN map and reads the TTT entry for a push retry, a
+       resync of a received PSN or a resync below the request base. A spare
+       place takes the event from stage A when B stalls, so stage A moves
+       on a registered room.
    * - C
      - Decides with the whole event and view, in ``isz_rx_recv::decide``
        for data, pull requests, resyncs and NACK queries, and in

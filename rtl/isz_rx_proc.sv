@@ -477,9 +477,12 @@ module isz_rx_proc #(
     if (b_load && b_spare_valid) b_map_idx <= b_spare_map_current;
     else if (b_map_first) b_map_idx <= b_map_current;
   end
-  assign b_ttt_need = b_map_read && b_cls.received && 32'(b_map_current) < POOL_DEPTH &&
-      ((b_ptype == PT_PUSH && b_retry) ||
-       (b_ptype == PT_RESYNC && !b_cls.pull_resync && (b_cls.req_window || !b_cls.acked)));
+  // A pull request's entry outlives its place in the window, because the request base moves on
+  // receipt. A resync below that base still looks the entry up.
+  assign b_ttt_need = b_map_read && 32'(b_map_current) < POOL_DEPTH &&
+      ((b_ptype == PT_PUSH && b_retry && b_cls.received) ||
+       (b_ptype == PT_RESYNC && !b_cls.pull_resync &&
+        (b_cls.req_window ? b_cls.received || b_cls.below : b_cls.received && !b_cls.acked)));
   assign b_ttt_issue = b_valid && !c_valid && b_ttt_need && !d_ttt_busy;
   assign b_go = b_valid && c_free && (!b_ttt_need || (b_ttt_issue && ttt_req_ready));
 

@@ -250,7 +250,8 @@ package isz_rx_recv;
             echo = 1'b1;
             if (cls.over) begin
               oow = 1'b1;
-            end else if (cls.below || (cls.received && (cls.pull_resync || cls.acked))) begin
+            end else if ((cls.below && !cls.req_window) ||
+                         (cls.received && (cls.pull_resync || cls.acked))) begin
               duplicate = 1'b1;
             end else if (cls.pull_resync) begin
               // End the pull with retry exhausted
@@ -267,8 +268,8 @@ package isz_rx_recv;
                 act.itt_entry.data.dyn.state  = ITT_COMPLETE;
                 act.itt_entry.data.dyn.status = ST_RETRY_EXHAUSTED;
               end
-            end else if (cls.received) begin
-              // Close the request that is already here
+            end else if (cls.received || cls.below) begin
+              // Close the request that is already here, on the request window also below the base
               if (ttt_match && (ttt.dyn.state == TTT_WITH_ULP || ttt.dyn.state == TTT_HELD ||
                                 ttt.dyn.state == TTT_RNR_WAIT)) begin
                 // A pull waiting for redelivery stays on its queue as CLOSED, because that queue

@@ -539,6 +539,54 @@ async def rx_resync_rnr_wait(dut):
 
 
 @cocotb.test()
+async def rx_resync_below_request_base(dut):
+    """A resync below the request window base closes a pull still with the ULP or waiting for
+    redelivery, and is a duplicate otherwise."""
+    tb = Harness(dut, seed=13)
+    tb.activate(1)
+    await tb.start()
+    # Receive PSNs 0 and 1, so the request window base moves past both pulls
+    for psn in range(2):
+        tb.push(1, ptype="PT_PULL_REQ", psn=psn, rsn=psn, req_window=1, length=100)
+    await tb.settle()
+    assert len(tb.dlv) == 2
+    idx = {d["psn"]: d["ttt_idx"] for d in tb.dlv}
+    assert tb.get_ctx(1)["rwin"]["req_base"] == 2
+
+    # Answer PSN 0 with RNR, as the transaction sublayer would
+    entry = tb.ttt.get(idx[0])
+    entry["dyn"]["state"] = E["TTT_RNR_WAIT"]
+    tb.ttt.put(idx[0], **entry)
+    queue = dict(head=idx[0], tail=idx[0], valid=1)
+    tb.set_ctx(1, txn=dict(target_rnr_q=queue))
+
+    cocotb.log.info("resyncs of the pull waiting for redelivery and of the pull with the ULP")
+    tb.push(1, ptype="PT_RESYNC", psn=0, rsn=0, req_window=1, code=E["PT_PULL_REQ"])
+    tb.push(1, ptype="PT_RESYNC", psn=1, rsn=1, req_window=1, code=E["PT_PULL_REQ"])
+    await tb.settle()
+    assert len(tb.dlv) == 2, "a resync delivered a pull"
+    assert tb.ttt.get(idx[0])["dyn"]["state"] == E["TTT_CLOSED"]
+    assert tb.ttt.get(idx[1])["dyn"]["state"] == E["TTT_CLOSED"]
+    ctx = tb.get_ctx(1)
+    assert ctx["txn"]["target_rnr_q"] == queue
+    assert ctx["txn"]["ttt_count"] == 2
+    assert ctx["rwin"]["req_base"] == 2 and ctx["rwin"]["req_bitmap"] == 0
+    assert ctx["rcv"]["ack_owed"] == 1
+    assert [e["code"] for e in tb.errq] == [E["EQ_RESYNC_RECEIVED"]] * 2
+    assert tb.count("CNT_RX_DUPLICATE") == 0
+
+    cocotb.log.info("a repeated resync and one far below the base are duplicates")
+    tb.push(1, ptype="PT_RESYNC", psn=0, rsn=0, req_window=1, code=E["PT_PULL_REQ"])
+    tb.push(1, ptype="PT_RESYNC", psn=(1 << 24) - 40, rsn=(1 << 24) - 40, req_window=1,
+            code=E["PT_PULL_REQ"])
+    await tb.settle()
+    assert tb.count("CNT_RX_DUPLICATE") == 2
+    assert len(tb.errq) == 2
+    assert tb.ttt.get(idx[0])["dyn"]["state"] == E["TTT_CLOSED"]
+    assert tb.get_ctx(1)["txn"]["ttt_count"] == 2
+
+
+@cocotb.test()
 async def rx_back_to_back(dut):
     """Back-to-back headers of every type to one connection are all taken, in order."""
     tb = Harness(dut, seed=12)
