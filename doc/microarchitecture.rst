@@ -444,6 +444,12 @@ ACK follow-up (``isz_loss``)
    pointing its NACK cursor at the NACK list head, or, with an empty list,
    by owing ``NK_NONE_PENDING`` and an ACK.
 
+   A walk that leaves packets on the retransmit list clears
+   ``retx_timer_armed`` even while the base trails, so the resend arms the
+   timer for its own timeout. That deadline replaces the lost-NACK time
+   until the next fire, which arms for the earlier of the two again, so a
+   query can be up to ``rto_min_ns`` late.
+
    The timer port's view (``isz_loss_pkg::timer_view_t``) is CTL, SND, PEER
    and TXN. The walk keeps it in one working register. A grant that arrives
    while no walk runs is written there directly. A grant that arrives during

@@ -812,7 +812,9 @@ module isz_loss #(
 
         if (walk_end && ops_done && !read_out) begin
           if (!failed && !limit_hit) begin
-            work.snd.retx_timer_armed <= stopped || trailing;
+            // Leave the timer to a resend waiting on the retransmit list, so its timeout runs from
+            // its own send and not from the lost-NACK time
+            work.snd.retx_timer_armed <= stopped || (trailing && !work.snd.retx.valid);
 
             // Send the query, and wait the timeout again before the next one
             if (query_now) begin

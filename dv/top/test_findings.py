@@ -833,9 +833,6 @@ KNOWN_ISSUES = {
     "test_retransmit_while_waiting_for_descriptor": "a connection parked on the descriptor wait "
         "list never resends its lost psn 0 while the pool stays empty (no resend 32,457 cycles "
         "after the first copy with rto_min at 24,000 cycles), only once descriptors return",
-    "test_resync_closes_rnr_pull_behind_blocker": "a pull closed by a resync while waiting for RNR "
-        "redelivery is redelivered when its RNR timer fires, the pushes held behind it wait for "
-        "that timer, and the pull request's second resend waits for the lost-NACK time",
     "test_back_to_back_acks_to_decision": "four back-to-back ACKs that each open a data window by "
         "8 reach the next push in up to 69 cycles port to port, 19 of 24 above 40",
 }

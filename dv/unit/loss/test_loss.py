@@ -682,6 +682,39 @@ async def loss_walk_timing(dut):
     assert spent <= 3 * 30
 
 
+@cocotb.test()
+async def loss_resend_arms_while_trailing(dut):
+    """While the acknowledged base trails, a packet moved to the retransmit list leaves the timer
+    to its resend, and an empty retransmit list keeps the lost-NACK wait."""
+    tb = LossHarness(dut, seed=11)
+    await tb.start()
+    timeout = tb.params["lost_nack_timeout_ns"]
+    now = tb.now()
+    active(tb, 2, srtt=1000, retx_timer_armed=1, last_ack_time=(now - 3000) & 0xFFFFFFFF)
+    idxs = tb.send_list(2, [dict(st=dict(conn=2, psn=5), dyn=dict(send_t1=(now - 9000) &
+                                                                   0xFFFFFFFF))], first=4)
+    tb.set_ctx(2, peer=dict(rcv_base=5, ack_base=3))
+    tb.fire(2)
+    await tb.settle()
+    ctx = tb.get_ctx(2)
+    arm = tb.out["arm"][-1]
+    cocotb.log.info("lost packet moved: timer armed flag %d, arm %s at now %d",
+                    ctx["snd"]["retx_timer_armed"], arm, tb.now())
+    assert ctx["snd"]["retx"]["head"] == idxs[0] and ctx["snd"]["send_order"]["valid"] == 0
+    assert ctx["snd"]["retx_timer_armed"] == 0, "the resend would not arm its own timeout"
+    assert arm["conn"] == 2 and arm["cancel"] == 0
+    assert abs(arm["deadline"] - now - (timeout - 3000)) < 300
+
+    cocotb.log.info("nothing in flight and nothing to resend")
+    now = tb.now()
+    active(tb, 3, srtt=1000, last_ack_time=(now - 3000) & 0xFFFFFFFF)
+    tb.set_ctx(3, peer=dict(rcv_base=5, ack_base=3))
+    tb.fire(3)
+    await tb.settle()
+    assert tb.get_ctx(3)["snd"]["retx_timer_armed"] == 1
+    assert abs(tb.out["arm"][-1]["deadline"] - now - (timeout - 3000)) < 300
+
+
 def test_loss():
     sources = runner.read_filelist("isz_loss.f") + [str(HERE / "tb_loss.sv")]
     runner.run("tb_loss", "test_loss", sources, "rx_loss/loss", test_dir=HERE)

@@ -131,7 +131,7 @@ module and do not fail `make test`.
 | timer arms | Found by reading the RTL, not simulated: the immediate retransmit arm that replaces a skipped ACK follow-up can be overwritten by a later arm of a walk already in progress for the connection, and a cancel from loss recovery and an arm from the scheduler reach the wheel through different arbiter inputs, so they may cross. |
 | RNR retry receipt | A receipt overwritten by another PSN's before loss recovery reaches an attempt-n descriptor leaves that descriptor to be resent until the peer reports the PSN acknowledged. An order-wait NACK for a copy already on the retransmit list does not hold it. Both were found by reading the RTL and are not simulated. |
 | loss recovery, read | Found by reading the RTL, not simulated: descriptors on the retransmit list are freed only after they are resent, not when the peer reports them received, and a connection parked on the descriptor-pool wait list ignores the wake for a retransmission. |
-| resync below the base | A resync of a pull that waits for RNR redelivery, arriving after the request window's base has moved past it, counts as a duplicate, and the pull is redelivered later. The specification's resync table calls it a duplicate too. A resync-closed pull on a blocked ordered connection, and teardown of a closed entry still on the target RNR queue, have no test. |
+| lost-NACK query | While the peer's acknowledged base trails, a resend arms the shared retransmit timer for `rto_min_ns` after it leaves, and that deadline replaces the lost-NACK time until the timer fires. A NACK query can therefore come up to `rto_min_ns` late. No test measures the query time. |
 | area | The 256-connection build is 336,595 standard cells (`make synth`), under 400,000. The context store is 60,703, over its 60,000, because three ports (receive, transmit, configuration) see the whole context and five ports keep release buffers. The context is 1,843 bits against a budget of about 1,300. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver (worst -24,064.89 ps on a RAM write mask in the receive processor at 256 connections). With those drivers disabled the worst slack is +136.20 ps at 256 connections and +153.16 ps at 2,048. Hold, the BC corner and placed timing have not run on the transport. |
 | layout | `make pnr` has not laid out any unit to sign-off (see `syn/README.rst`). The registers fail global routing from local congestion, and the timer wheel and rate port were stopped in the detailed router. The rate-update engine, scheduler and context store have not run. |
