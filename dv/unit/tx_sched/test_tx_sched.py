@@ -449,7 +449,6 @@ class Bench:
         self.alloc_level = {}
         self.grant_cycle = {}
         self.on_grant = {}
-        self.paced_due = deque()
         self.paced_late = []
         self.offered_at = None
         self.header_offered = None
@@ -745,12 +744,10 @@ class Bench:
         if int(dut.errq_valid.value):
             self.errq_entries.append(ERRQ.unpack(int(dut.errq.value)))
 
-        # Pacing times of headers entering the release buffer, for the lateness figure
+        # Pacing times of headers leaving the release buffer, for the lateness figure
         out = dut.u_dut.u_out
-        if int(out.paced_valid.value):
-            self.paced_due.append(int(out.paced_beat.value) >> (PACE_W + CONN_W) & (T1_MOD - 1))
         if int(out.release_pop.value) and int(out.out_ready.value):
-            due = self.paced_due.popleft()
+            due = int(out.release_head.value) >> (PACE_W + CONN_W) & (T1_MOD - 1)
             self.paced_late.append((due, self.now))
 
         # Time each beat was first offered, the reference of the pacing gaps
@@ -1373,6 +1370,52 @@ async def pool_wait(dut):
     log(f"{returned} entries returned")
     bench.check_final()
     bench.finish("pool_wait")
+
+
+@cocotb.test()
+async def pool_wait_retransmit(dut):
+    """A connection parked for descriptors sends the retransmission it is woken for."""
+    bench = Bench(dut, seed=606, desc_free=2)
+    await bench.start()
+    await bench.wait_init()
+    conn = 12
+    ctx = bench.active_ctx(conn)
+    pushes = bench.queue_itt(conn, ctx, OP_PUSH, 6, bench.rng.randrange(PSN_MOD))
+    ctx["txn"]["push_q"] = bench.as_list(pushes)
+    bench.add_conn(conn, ctx)
+    bench.model.push_q[conn] = list(pushes)
+    bench.wake(conn, 0)
+    await bench.settle()
+    if bench.model.data_packets[conn] != 2:
+        bench.fail(f"{bench.model.data_packets[conn]} packets sent with 2 descriptors")
+    log("2 packets sent, the connection waits for a descriptor")
+
+    # Loss recovery finds the first packet lost and moves it to the retransmit list
+    head = bench.ctx[conn]["snd"]["send_order"]["head"]
+    record = bench.desc.get(head)
+    record["dyn"]["on_retx"] = 1
+    bench.desc.put(head, record)
+    bench.model.desc[head] = copy.deepcopy(record)
+    bench.model.send_order[conn].pop(0)
+    bench.model.retx[conn] = [head]
+
+    def lose_head(ctx):
+        snd = ctx["snd"]
+        snd["send_order"] = {"head": record["next"], "tail": snd["send_order"]["tail"], "valid": 1}
+        snd["retx"] = {"head": head, "tail": head, "valid": 1}
+
+    bench.modify(conn, lose_head)
+    await bench.run(20)
+    bench.wake(conn, 0, source=2)
+    log(f"descriptor {head} moved to the retransmit list, waking as loss recovery does")
+    await bench.settle()
+    if bench.model.retx[conn] or bench.model.data_packets[conn] != 3:
+        bench.fail(f"retransmission not sent: retx {bench.model.retx[conn]}, "
+                   f"{bench.model.data_packets[conn]} packets")
+    else:
+        log("retransmission sent while new data still waits for the pool")
+    bench.check_final()
+    bench.finish("pool_wait_retransmit")
 
 
 @cocotb.test()
