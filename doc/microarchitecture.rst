@@ -492,6 +492,12 @@ ACK follow-up (``isz_loss``)
    pointing its NACK cursor at the NACK list head, or, with an empty list,
    by owing ``NK_NONE_PENDING`` and an ACK.
 
+   A walk that leaves packets on the retransmit list clears
+   ``retx_timer_armed`` even while the base trails, so the resend arms the
+   timer for its own timeout. That deadline replaces the lost-NACK time
+   until the next fire, which arms for the earlier of the two again, so a
+   query can be up to ``rto_min_ns`` late.
+
    The timer port's view (``isz_loss_pkg::timer_view_t``) is CTL, SND, PEER
    and TXN. The walk keeps it in one working register. A grant that arrives
    while no walk runs is written there directly. A grant that arrives during
@@ -693,9 +699,10 @@ decided, and stage D then holds the changed view until the release.
        residence, adds the RNR delay to the time, reads the PSN map and,
        for pull data, pull resyncs and RNR or CIE NACKs, the ITT entry
    * - B
-     - Follows the PSN map and reads the TTT entry for a push retry or a
-       resync of a received PSN. A spare place takes the event from stage A
-       when B stalls, so stage A moves on a registered room.
+     - Follows the PSN map and reads the TTT entry for a push retry, a
+       resync of a received PSN or a resync below the request base. A spare
+       place takes the event from stage A when B stalls, so stage A moves
+       on a registered room.
    * - C
      - Decides with the whole event and view, in ``isz_rx_recv::decide``
        for data, pull requests, resyncs and NACK queries, and in
