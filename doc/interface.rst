@@ -1097,11 +1097,18 @@ sample and then moves 1/8 of the way to each new one.
 
 A packet in flight is lost when a packet sent after it has been reported
 received and ``now ≥ T1 + RACK RTT + reorder_window_ns``. The RACK RTT is the
-RTT of the most recently sent packet that has been reported received. When no
-ACK arrives for max(``probe_min_ns``, 2 × smoothed RTT) while packets are in
-flight, the most recently sent one is resent as a probe. When the
-retransmit timeout has passed since the oldest packet in flight was sent, it
-is resent. The timeout is max(``rto_min_ns``, 2 × smoothed RTT), doubled on
+RTT of the most recently sent packet that has been reported received, so
+before the first RTT sample no packet is found lost this way.
+
+A probe is due max(``probe_min_ns``, 2 × smoothed RTT) after the later of two
+times: the T1 of the oldest packet in flight, and the T1 of the last RTT sample
+plus that sample. When it is due and no packet is found lost, the most
+recently sent packet is resent as a probe and keeps its place as the newest in
+flight. One probe is sent until the next ACK or NACK arrives. A packet held by
+an order-wait NACK or at the retransmit limit is not probed.
+
+When the retransmit timeout has passed since the oldest packet in flight was
+sent, it is resent. The timeout is max(``rto_min_ns``, 2 × smoothed RTT), doubled on
 each consecutive expiry up to 64 times, and it returns to the base value on
 an ACK that reports a new packet received. Each resend carries a new T1, so an
 ACK is matched to the copy whose T1 it echoes.

@@ -383,8 +383,8 @@ Transmit event (``isz_tx_sched``)
    NACK cursor (then advances the cursor), or a BACK/EACK built from the
    RWIN and RCV segments at that moment. It clears ``ack_owed`` and
    ``unacked`` and stays on the ACK list while more is owed. A data event
-   tries, in this order: the head of the retransmit list, pull data (head
-   of ``pull_data_q``), the RNR and resync queue (``rnr_q`` head when due),
+   tries, in this order: the head of the retransmit list, a probe
+   (``probe_pending``), pull data (head of ``pull_data_q``), the RNR and resync queue (``rnr_q`` head when due),
    a pull request (request window, descriptor reserve) and push data (data
    window and cwnd). Pull data and push data need the data window and
    cwnd, a pull request needs only the request window, so a full request
@@ -393,7 +393,11 @@ Transmit event (``isz_tx_sched``)
    retransmit timer is armed if the list was empty. A data event that
    sends nothing while the ``rnr_q`` head is not yet due arms ``TK_RNR``
    for its due time, because the NACK arms that timer only for an empty
-   queue. Outcomes are sent
+   queue. A probe resends the send-order tail where it stands. Only its
+   DYN group is written, with the new T1 and one more resend in its
+   retransmit count, so the list stays in send order. The event clears
+   ``probe_pending`` and sends nothing when the tail is held by an
+   order-wait NACK or has reached ``retx_limit``. Outcomes are sent
    (re-queue, or to the calendar when paced), nothing to send (drop),
    window or cwnd blocked (set ``tx_blocked`` and drop) and pool blocked
    (pool-wait list of the class).
@@ -432,6 +436,21 @@ ACK follow-up (``isz_loss``)
    becomes lost. Then call the completion walk and release. A resync past
    the retransmit limit sets RECLAIMING and sends a reclaim request to
    ``isz_txn``, which bumps the generation when its walk starts.
+
+   Until the first RTT sample (``rack_t1`` still zero) no packet is found
+   lost by RACK, because none has been reported received.
+
+   The probe shares the ``TK_RETX`` timer. Its wait of
+   max(``probe_min_ns``, 2 × ``srtt``) runs from the later of the head's
+   T1 and the end of the last sample (``rack_t1`` plus ``rack_rtt``). A
+   walk that stops with packets in flight and has not yet probed arms the
+   timer for the probe time when that comes before the head's loss time.
+   A fire that finds the probe due and moves nothing sets
+   ``probe_pending`` and ``probe_sent`` and wakes the data class. A fire
+   that moves a packet sends no probe, because that resend already
+   draws an ACK. Every follow-up clears ``probe_sent``, so one probe is
+   sent until the peer answers. A walk that leaves the send-order list empty clears
+   ``probe_pending``.
 
    While the peer's acknowledged base trails its received base, the same
    timer is also armed for the lost-NACK time, ``last_ack_time`` plus

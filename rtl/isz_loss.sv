@@ -101,10 +101,12 @@ module isz_loss #(
   localparam logic [3:0] MAX_BACKOFF = 4'd6;
   localparam int LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam int WAKE_LEVEL_W = $clog2(WAKE_DEPTH + 1);
+  localparam logic [2:0] FINISH_LAST = 3'd5;
 
   typedef struct packed {
     conn_t    conn;
     logic     fire;
+    logic     resumed;
     fu_note_t note;
   } loss_evt_t;
 
@@ -271,6 +273,9 @@ module isz_loss #(
   logic             want_query;
   logic      [24:0] rack_sum;
   logic      [24:0] rto_base;
+  logic      [24:0] probe_base;
+  logic             sampled;
+  t1_t              sample_end;
   t1_t              rack_limit;
   t1_t              rto;
 
@@ -325,6 +330,12 @@ module isz_loss #(
   logic             arm_want;
   logic             arm_cancel;
   time_t            arm_deadline;
+  t1_t              probe_ref;
+  t1_t              probe_t1;
+  t1_t              probe_gap;
+  logic             probe_due;
+  logic             probe_now;
+  logic             acked;
 
   assign load_view = view_parked ? parked_view : work;
 
@@ -332,6 +343,7 @@ module isz_loss #(
       .desc        (desc_rsp_rdata),
       .peer        (work.peer),
       .now_t1      (now_t1),
+      .rack_valid  (sampled),
       .rack_t1     (work.snd.rack_t1),
       .rack_limit  (rack_limit),
       .received    (judge_received),
@@ -399,6 +411,10 @@ module isz_loss #(
   // The peer's acknowledged base has trailed, without moving, for the lost-NACK timeout
   assign nack_due = nack_age >= t1_t'(params.lost_nack_timeout_ns);
   assign query_now = evt.fire && trailing && nack_due && !failed && !limit_hit;
+
+  // A fire that finds nothing lost resends the tail as a probe, once until the next ACK
+  assign acked = !evt.fire && !evt.resumed;
+  assign probe_now = evt.fire && stopped && !moved && !failed && !work.snd.probe_sent && probe_due;
 
   always_ff @(posedge clk) hold_t1 <= now_t1 + t1_t'(params.rto_min_ns);
 
@@ -701,13 +717,14 @@ module isz_loss #(
           end
 
           S_FINISH: begin
-            if (finish_step != 3'd4) finish_step <= finish_step + 1'b1;
+            if (finish_step != FINISH_LAST) finish_step <= finish_step + 1'b1;
+            if (finish_step == 3'd4 && probe_now) want_wake <= 1'b1;
             if (cw_req_valid && cw_req_ready) cw_sent <= 1'b1;
             if (cw_rsp_valid && cw_sent) begin
               cw_done <= 1'b1;
               more    <= more || cw_rsp_more;
             end
-            if (cw_done && finish_step == 3'd4 && !desc_free_valid) state <= S_RELEASE;
+            if (cw_done && finish_step == FINISH_LAST && !desc_free_valid) state <= S_RELEASE;
           end
 
           default: state <= S_IDLE;
@@ -727,6 +744,10 @@ module isz_loss #(
       nack_age <= now_t1 - load_view.snd.last_ack_time;
       rto_base  <= {load_view.snd.srtt, 1'b0} > 25'(params.rto_min_ns) ?
           {load_view.snd.srtt, 1'b0} : 25'(params.rto_min_ns);
+      probe_base <= {load_view.snd.srtt, 1'b0} > 25'(params.probe_min_ns) ?
+          {load_view.snd.srtt, 1'b0} : 25'(params.probe_min_ns);
+      sampled <= load_view.snd.rack_t1 != '0;
+      sample_end <= load_view.snd.rack_t1 + t1_t'(load_view.snd.rack_rtt);
     end
 
     case (state)
@@ -814,6 +835,10 @@ module isz_loss #(
           if (!failed && !limit_hit) begin
             work.snd.retx_timer_armed <= stopped || trailing;
 
+            // An ACK allows the next probe, and a probe is owed only while packets are in flight
+            if (acked) work.snd.probe_sent <= 1'b0;
+            if (!work.snd.send_order.valid) work.snd.probe_pending <= 1'b0;
+
             // Send the query, and wait the timeout again before the next one
             if (query_now) begin
               work.snd.query_pending <= 1'b1;
@@ -835,17 +860,35 @@ module isz_loss #(
                                           cur_before_rack ? t1_t'(rack_sum) :
                                           progress ? t1_t'(rto_base) : rto);
             nack_t1 <= work.snd.last_ack_time + t1_t'(params.lost_nack_timeout_ns);
+            // The probe wait runs from the later of the last sample's ACK and the head's send
+            probe_ref <= sampled && t1_before_eq(cur.dyn.send_t1, sample_end) ? sample_end :
+                                                                             cur.dyn.send_t1;
           end
           3'd1: begin
             arm_gap  <= arm_t1 - now_t1;
             nack_gap <= nack_t1 - now_t1;
+            probe_t1 <= probe_ref + t1_t'(probe_base);
           end
           3'd2: begin
             if (arm_gap[T1_W-1]) arm_gap <= '0;
             if (nack_gap[T1_W-1]) nack_gap <= '0;
+            probe_gap <= probe_t1 - now_t1;
           end
-          3'd3: if (!stopped || (trailing && nack_gap < arm_gap)) arm_gap <= nack_gap;
-          3'd4: arm_deadline <= now + time_t'(arm_gap);
+          3'd3: begin
+            if (!stopped || (trailing && nack_gap < arm_gap)) arm_gap <= nack_gap;
+            probe_due <= probe_gap[T1_W-1] || probe_gap == '0;
+            if (probe_gap[T1_W-1]) probe_gap <= '0;
+          end
+          3'd4: begin
+            // Send the probe, or wait for it while the head is not yet due
+            if (probe_now) begin
+              work.snd.probe_pending <= 1'b1;
+              work.snd.probe_sent    <= 1'b1;
+            end else if (stopped && !failed && !work.snd.probe_sent && probe_gap < arm_gap) begin
+              arm_gap <= probe_gap;
+            end
+          end
+          3'd5: arm_deadline <= now + time_t'(arm_gap);
           default: ;
         endcase
         if (cw_rsp_valid && cw_sent) work.txn <= cw_rsp_txn;
@@ -877,6 +920,7 @@ module isz_loss #(
   assign requeue_push    = rel_valid && active && more;
   assign requeue_in.conn = evt.conn;
   assign requeue_in.fire = 1'b0;
+  assign requeue_in.resumed = 1'b1;
   assign requeue_in.note = '0;
 
   // Wake the ACK class for the query while the lock is held, and the data class at release

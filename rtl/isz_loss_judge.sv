@@ -7,6 +7,7 @@ module isz_loss_judge (
     // verilator lint_on UNUSEDSIGNAL
     input  isz_pkg::ctx_peer_t peer,
     input  isz_pkg::t1_t       now_t1,
+    input  logic               rack_valid,
     input  isz_pkg::t1_t       rack_t1,
     input  isz_pkg::t1_t       rack_limit,
     output logic               received,
@@ -50,7 +51,9 @@ module isz_loss_judge (
     else received = rcv_received;
   end
 
-  assign before_rack = desc.dyn.send_t1 != rack_t1 && t1_before_eq(desc.dyn.send_t1, rack_t1);
+  // Leave RACK out until the first RTT sample, because no packet has been reported received
+  assign before_rack = rack_valid && desc.dyn.send_t1 != rack_t1 &&
+      t1_before_eq(desc.dyn.send_t1, rack_t1);
   assign rack_expired = t1_before_eq(desc.dyn.send_t1, rack_limit);
   // A paced packet's T1 can lie a little ahead of now
   assign age = t1_before_eq(desc.dyn.send_t1, now_t1) ? now_t1 - desc.dyn.send_t1 : '0;

@@ -335,7 +335,9 @@ package isz_pkg;
     logic [3:0]  rto_backoff;
     t1_t         last_ack_time;
     logic        query_pending;
-    logic [5:0]  reserved;
+    logic        probe_pending;
+    logic        probe_sent;
+    logic [3:0]  reserved;
   } ctx_snd_t;
 
   typedef struct packed {

@@ -6,7 +6,7 @@ module isz_tx_build #(
     input  logic                                              clk,
     input  logic                                              rst_n,
     input  isz_pkg::time_t                                    now,
-    // Only the request reserve and rto_min_ns of params are read
+    // Only the request reserve, rto_min_ns and retx_limit of params are read
     // verilator lint_off UNUSEDSIGNAL
     input  isz_pkg::params_t                                  params,
     // verilator lint_on UNUSEDSIGNAL
@@ -71,7 +71,8 @@ module isz_tx_build #(
 
   localparam logic [DESC_GROUPS-1:0] DESC_ALL = '1;
   localparam logic [DESC_GROUPS-1:0] DESC_NEXT = DESC_GROUPS'(1) << DESC_G_NEXT;
-  localparam logic [DESC_GROUPS-1:0] DESC_MOVE = DESC_NEXT | (DESC_GROUPS'(1) << DESC_G_DYN);
+  localparam logic [DESC_GROUPS-1:0] DESC_DYN = DESC_GROUPS'(1) << DESC_G_DYN;
+  localparam logic [DESC_GROUPS-1:0] DESC_MOVE = DESC_NEXT | DESC_DYN;
 
   function automatic list_t list_pop(list_t list, pidx_t next);
     list_t popped;
@@ -355,6 +356,9 @@ module isz_tx_build #(
 
   // Give a retransmission its new send time
   desc_t moved;
+  logic  probe_send;
+
+  assign probe_send = !build_desc.dyn.order_hold && build_desc.dyn.retx_count < params.retx_limit;
 
   always_comb begin
     moved                 = build_desc;
@@ -433,6 +437,23 @@ module isz_tx_build #(
           d.cnt[CNT_RETRANSMIT]  = 1'b1;
           d.cnt[CNT_RESYNC_SENT] = build_desc.dyn.resync;
         end
+        // Resend the send-order tail where it stands, so the list stays in send order. A held
+        // copy waits for its hold to end, and a copy at the limit is left to the timeout.
+        DATA_PROBE: begin
+          d.snd.probe_pending = 1'b0;
+          if (probe_send) begin
+            d.send                 = 1'b1;
+            d.entry_write          = 1'b1;
+            d.entry_idx            = ctx.snd.send_order.tail;
+            d.entry_mask           = DESC_DYN;
+            d.entry                = moved;
+            d.entry.dyn.retx_count = build_desc.dyn.retx_count + 1'b1;
+            d.beat0                = beat_t'(data_header(moved, ctx.ctl.peer_conn, req.conn));
+            d.user                 = data_user(data_header(moved, ctx.ctl.peer_conn, req.conn));
+            d.cnt[CNT_RETRANSMIT]  = 1'b1;
+            d.cnt[CNT_TX_PACKETS]  = 1'b1;
+          end
+        end
         DATA_PULL_DATA: begin
           if (!pool_data_blocked) begin
             d.send             = 1'b1;
@@ -485,7 +506,7 @@ module isz_tx_build #(
       endcase
 
       // First sends take a new descriptor
-      if (d.send && plan.data_path != DATA_RETX) begin
+      if (d.send && plan.data_path != DATA_RETX && plan.data_path != DATA_PROBE) begin
         d.entry_write = 1'b1;
         d.entry_idx   = new_idx;
         d.entry_mask  = DESC_ALL;
@@ -495,7 +516,7 @@ module isz_tx_build #(
       end
 
       // Append to the send order and arm the retransmit timer
-      if (d.send) begin
+      if (d.send && plan.data_path != DATA_PROBE) begin
         d.link_write           = ctx.snd.send_order.valid;
         d.link_idx             = ctx.snd.send_order.tail;
         d.snd.send_order       = list_append(ctx.snd.send_order, d.entry_idx);

@@ -395,6 +395,8 @@ module isz_tx_decide #(
         plan.data_path = DATA_PACED;
       end else if (plan_ctx.snd.retx.valid) begin
         plan.data_path = DATA_RETX;
+      end else if (plan_ctx.snd.probe_pending && plan_ctx.snd.send_order.valid) begin
+        plan.data_path = DATA_PROBE;
       end else if (pull_data_ok) begin
         plan.data_path = DATA_PULL_DATA;
       end else if (plan_ctx.txn.rnr_q.valid || pull_req_ok || push_ok) begin
@@ -411,7 +413,8 @@ module isz_tx_decide #(
   // Keep the plan and the pool indices of its reads
   read_idx_t plan_read;
 
-  assign plan_read.desc      = plan_ctx.snd.retx.head;
+  assign plan_read.desc      = plan_ctx.snd.retx.valid ? plan_ctx.snd.retx.head :
+                                                         plan_ctx.snd.send_order.tail;
   assign plan_read.ttt       = plan_ack ? plan_ctx.rcv.nack_cursor : plan_ctx.txn.pull_data_q.head;
   assign plan_read.rnr       = plan_ctx.txn.rnr_q.head;
   assign plan_read.candidate = plan.candidate == CAND_PULL_REQ ? plan_ctx.txn.pull_q.head :
@@ -442,7 +445,7 @@ module isz_tx_decide #(
   // verilator lint_off UNUSEDSIGNAL
   function automatic reads_t reads_of(logic ack, plan_t p);
     reads_t reads;
-    reads.desc      = !ack && p.data_path == DATA_RETX;
+    reads.desc      = !ack && (p.data_path == DATA_RETX || p.data_path == DATA_PROBE);
     reads.ttt       = ack ? p.ack_path == ACK_NACK_CURSOR : p.data_path == DATA_PULL_DATA;
     reads.rnr       = !ack && p.data_path == DATA_QUEUES && p.rnr_read;
     reads.candidate = !ack && p.data_path == DATA_QUEUES && p.candidate != CAND_NONE;

@@ -68,7 +68,8 @@ package isz_tx_pkg;
     DATA_PACED     = 3'd1,
     DATA_RETX      = 3'd2,
     DATA_PULL_DATA = 3'd3,
-    DATA_QUEUES    = 3'd4
+    DATA_QUEUES    = 3'd4,
+    DATA_PROBE     = 3'd5
   } data_path_e;
 
   // Send queue read next to the RNR queue head

@@ -267,6 +267,60 @@ async def test_retransmit_echo_t1(dut):
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_tail_loss_probe(dut):
+    """The last two pushes of a burst are lost, and the probe resends the tail before the
+    retransmit timeout, after which RACK finds the other one."""
+    env = await start_lossy(dut, 1104)
+    a_conn = 11
+    await env.connect(a_conn, peer_of(a_conn), ordered=False)
+    rto_min, probe_min = 60000, 5000
+    await set_params(env, rto_min=rto_min, probe_min=probe_min)
+    burst = 8
+    tail = {burst - 2, burst - 1}
+    dropped = set()
+
+    def shape(source, packet):
+        h = packet.header
+        if (source == "a" and packet.ptype == lay.PT_PUSH and h.src_conn == a_conn
+                and h.psn in tail and h.psn not in dropped):
+            dropped.add(h.psn)
+            return []
+        return None
+
+    env.feed.shape = shape
+    for _ in range(burst):
+        env.initiator("a").add(a_conn, lay.OP_PUSH, 256, env.rng.getrandbits(48))
+    await env.finish(clean=False, last=False)
+
+    pushes = sent_on(env, "a", a_conn, lay.PT_PUSH)
+    copies = {psn: [p.sent_ns for p in pushes if p.header.psn == psn] for psn in tail}
+    cocotb.log.info("dropped first copies of PSNs %s, copies sent at %s ns", sorted(dropped),
+                    copies)
+    env.model.check(dropped == tail, f"only PSNs {sorted(dropped)} of {sorted(tail)} were sent")
+    check_single_success(env, env.model.transactions, deliveries=1)
+    if any(len(sent) < 2 for sent in copies.values()):
+        env.model.fail(f"a lost push was never resent: {copies}")
+    first, last = burst - 2, burst - 1
+
+    def since(later, earlier):
+        return (later - earlier) % lay.TIME_MOD
+
+    # The probe resends the most recently sent packet first, no earlier than the probe wait
+    probe = since(copies[last][1], copies[first][0])
+    cocotb.log.info("probe of PSN %d %d ns after the first send of PSN %d (probe_min %d, "
+                    "rto_min %d)", last, probe, first, probe_min, rto_min)
+    env.model.check(since(copies[first][1], copies[last][1]) < lay.TIME_HALF,
+                    f"PSN {first} was resent before the probe of the tail PSN {last}")
+    env.model.check(probe_min <= probe < rto_min, f"probe {probe} ns after the first loss, "
+                    f"expected between probe_min {probe_min} and rto_min {rto_min}")
+    resend = since(copies[first][1], copies[first][0])
+    cocotb.log.info("PSN %d resent %d ns after its first send", first, resend)
+    env.model.check(resend < rto_min, f"PSN {first} resent {resend} ns after its first send, "
+                    f"not before the retransmit timeout {rto_min}")
+    env.model.assert_clean()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_rnr_nack_lost_twice(dut):
     """An RNR NACK lost twice is recovered through the NACK query."""
     env = await start_lossy(dut, 1103)
@@ -935,6 +989,7 @@ PAIR_TESTS = [
     "test_lossy_random_heavy",
     "test_window_edge_loss",
     "test_retransmit_echo_t1",
+    "test_tail_loss_probe",
     "test_rnr_nack_lost_twice",
     "test_teardown_armed",
     "test_retransmit_limit",

@@ -386,9 +386,7 @@ async def loss_rto_and_probe(dut):
     assert tb.counts[E["CNT_STALE_TIMER"]] == 1
 
 
-# Known issue: before the first RTT sample RACK still judges against a zero RACK time. Without
-# the probe timer, a connection that never gets an ACK would otherwise wait out the whole backoff.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def loss_no_rack_sample(dut):
     """Before the first RTT sample a fire moves only the oldest packet, also when every T1
     lies before zero in serial order."""
@@ -406,6 +404,110 @@ async def loss_no_rack_sample(dut):
                     list_order(tb, ctx["snd"]["send_order"]))
     assert ctx["snd"]["retx"] == dict(head=idxs[0], tail=idxs[0], valid=1)
     assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[1]]
+
+
+@cocotb.test()
+async def loss_tail_probe(dut):
+    """With nothing lost, a fire after the probe time sets the tail probe once and wakes the data
+    class, the timer waits for the head's timeout next, and an ACK allows the next probe."""
+    tb = LossHarness(dut, seed=11)
+    await tb.start()
+    rto_min, probe_min = tb.params["rto_min_ns"], tb.params["probe_min_ns"]
+    srtt = 400
+    rto, pto = max(rto_min, 2 * srtt), max(probe_min, 2 * srtt)
+
+    def deadline_of(t1):
+        return tb.now() + ((t1 - tb.now()) & 0xFFFFFFFF)
+
+    head_t1 = (tb.now() - 100) & 0xFFFFFFFF
+    active(tb, 1, srtt=srtt, rack_t1=(head_t1 - 500) & 0xFFFFFFFF, rack_rtt=400,
+           retx_timer_armed=1)
+    idxs = tb.send_list(1, [dict(st=dict(psn=p), dyn=dict(send_t1=head_t1 + 10 * (p - 3)))
+                            for p in range(3, 6)])
+    tb.set_ctx(1, peer=dict(rcv_base=3, ack_base=3))
+    tb.follow_up(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    arm = tb.out["arm"][-1]
+    cocotb.log.info("after the ACK: arm at %d ns, probe due at %d ns", arm["deadline"],
+                    deadline_of(head_t1 + pto))
+    assert ctx["snd"]["probe_pending"] == 0 and ctx["snd"]["probe_sent"] == 0
+    assert arm["cancel"] == 0 and abs(arm["deadline"] - deadline_of(head_t1 + pto)) < 50
+
+    cocotb.log.info("fire after the probe time")
+    while tb.now() < arm["deadline"]:
+        await RisingEdge(dut.clk)
+    tb.fire(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    assert ctx["snd"]["probe_pending"] == 1 and ctx["snd"]["probe_sent"] == 1
+    assert tb.out["wake"] == [dict(conn=1, ack=0)]
+    assert ctx["snd"]["retx"]["valid"] == 0
+    assert list_order(tb, ctx["snd"]["send_order"]) == idxs
+    assert all(tb.desc.get(i)["dyn"]["retx_count"] == 0 for i in idxs)
+    arm = tb.out["arm"][-1]
+    assert arm["cancel"] == 0 and abs(arm["deadline"] - deadline_of(head_t1 + rto)) < 50
+
+    cocotb.log.info("a second fire before the timeout sends no second probe")
+    tb.set_ctx(1, snd=dict(probe_pending=0))
+    tb.fire(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    assert ctx["snd"]["probe_pending"] == 0 and len(tb.out["wake"]) == 1
+    assert abs(tb.out["arm"][-1]["deadline"] - deadline_of(head_t1 + rto)) < 50
+
+    cocotb.log.info("an ACK with a later sample restarts the probe wait from that sample, and "
+                    "the timer waits for the earlier of the probe and the head's timeout")
+    sample_end = (tb.now() - 50) & 0xFFFFFFFF
+    rack_t1 = (head_t1 - 100) & 0xFFFFFFFF
+    tb.set_ctx(1, snd=dict(rack_t1=rack_t1, rack_rtt=(sample_end - rack_t1) & 0xFFFFFFFF,
+                           rto_backoff=2))
+    tb.follow_up(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    assert ctx["snd"]["probe_sent"] == 0 and ctx["snd"]["retx"]["valid"] == 0
+    arm = tb.out["arm"][-1]
+    expected = min(deadline_of(sample_end + pto), deadline_of(head_t1 + (rto << 2)))
+    assert expected == deadline_of(sample_end + pto)
+    assert arm["cancel"] == 0 and abs(arm["deadline"] - expected) < 50
+
+    cocotb.log.info("an ACK that empties the list drops a pending probe")
+    tb.set_ctx(1, snd=dict(probe_pending=1), peer=dict(rcv_base=6, ack_base=6))
+    tb.follow_up(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    assert ctx["snd"]["send_order"]["valid"] == 0 and ctx["snd"]["probe_pending"] == 0
+    assert tb.desc_freed == idxs
+
+
+@cocotb.test()
+async def loss_probe_before_sample(dut):
+    """Before the first RTT sample the probe wait runs from the head's send time, and a fire
+    that resends by timeout sends no probe."""
+    tb = LossHarness(dut, seed=12)
+    await tb.start()
+    rto_min, probe_min = tb.params["rto_min_ns"], tb.params["probe_min_ns"]
+    head_t1 = (tb.now() - (probe_min + rto_min) // 2) & 0xFFFFFFFF
+    active(tb, 1, retx_timer_armed=1)
+    idxs = tb.send_list(1, [dict(st=dict(psn=0), dyn=dict(send_t1=head_t1)),
+                            dict(st=dict(psn=1), dyn=dict(send_t1=head_t1 + 10))])
+    tb.fire(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    assert ctx["snd"]["probe_pending"] == 1 and ctx["snd"]["retx"]["valid"] == 0
+    assert list_order(tb, ctx["snd"]["send_order"]) == idxs
+    assert tb.out["wake"] == [dict(conn=1, ack=0)]
+
+    cocotb.log.info("a fire past the timeout")
+    active(tb, 2, retx_timer_armed=1)
+    head_t1 = (tb.now() - rto_min - 100) & 0xFFFFFFFF
+    idxs = tb.send_list(2, [dict(st=dict(conn=2, psn=0), dyn=dict(send_t1=head_t1)),
+                            dict(st=dict(conn=2, psn=1), dyn=dict(send_t1=head_t1 + 10))], first=4)
+    tb.fire(2)
+    await tb.settle()
+    ctx = tb.get_ctx(2)
+    assert ctx["snd"]["retx"] == dict(head=idxs[0], tail=idxs[0], valid=1)
+    assert ctx["snd"]["probe_pending"] == 0 and ctx["snd"]["probe_sent"] == 0
 
 
 @cocotb.test()
