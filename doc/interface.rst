@@ -1101,11 +1101,12 @@ RTT of the most recently sent packet that has been reported received, so
 before the first RTT sample no packet is found lost this way.
 
 A probe is due max(``probe_min_ns``, 2 × smoothed RTT) after the later of two
-times: the T1 of the oldest packet in flight, and the T1 of the last RTT sample
-plus that sample. When it is due and no packet is found lost, the most
+times: the T1 of the most recently sent packet, and the T1 of the last RTT
+sample plus that sample. When it is due and no packet is found lost, the most
 recently sent packet is resent as a probe and keeps its place as the newest in
-flight. One probe is sent until the next ACK or NACK arrives. A packet held by
-an order-wait NACK or at the retransmit limit is not probed.
+flight. The probe carries a new T1, so probes repeat while nothing answers. A
+packet that the peer has reported received, that is held by an order-wait
+NACK, or that has reached the retransmit limit is not probed.
 
 When the retransmit timeout has passed since the oldest packet in flight was
 sent, it is resent. The timeout is max(``rto_min_ns``, 2 × smoothed RTT), doubled on

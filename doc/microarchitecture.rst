@@ -437,20 +437,26 @@ ACK follow-up (``isz_loss``)
    the retransmit limit sets RECLAIMING and sends a reclaim request to
    ``isz_txn``, which bumps the generation when its walk starts.
 
+   Before the send-order walk, the unit steps along the retransmit list
+   (up to eight entries) and frees each entry the peer reports received,
+   linking its predecessor past it. Pull data stays on the list until it
+   is resent, because its TTT entry is freed by the send-order walk.
+
    Until the first RTT sample (``rack_t1`` still zero) no packet is found
    lost by RACK, because none has been reported received.
 
    The probe shares the ``TK_RETX`` timer. Its wait of
-   max(``probe_min_ns``, 2 × ``srtt``) runs from the later of the head's
+   max(``probe_min_ns``, 2 × ``srtt``) runs from the later of the tail's
    T1 and the end of the last sample (``rack_t1`` plus ``rack_rtt``). A
-   walk that stops with packets in flight and has not yet probed arms the
-   timer for the probe time when that comes before the head's loss time.
-   A fire that finds the probe due and moves nothing sets
-   ``probe_pending`` and ``probe_sent`` and wakes the data class. A fire
-   that moves a packet sends no probe, because that resend already
-   draws an ACK. Every follow-up clears ``probe_sent``, so one probe is
-   sent until the peer answers. A walk that leaves the send-order list empty clears
-   ``probe_pending``.
+   walk that stops with packets in flight reads the tail descriptor for
+   its T1 and its receipt, unless it stopped at the tail. It arms the
+   timer for the probe time when that comes before the head's loss time
+   and the peer has not reported the tail received. A fire that finds the
+   probe due and moves nothing sets ``probe_pending`` and wakes the data
+   class. A fire that moves a packet sends no probe, because that resend
+   already draws an ACK. While a probe is pending the timer waits a whole
+   probe time, and the resend's new T1 then starts the next wait. A walk
+   that leaves the send-order list empty clears ``probe_pending``.
 
    While the peer's acknowledged base trails its received base, the same
    timer is also armed for the lost-NACK time, ``last_ack_time`` plus

@@ -106,7 +106,6 @@ module isz_loss #(
   typedef struct packed {
     conn_t    conn;
     logic     fire;
-    logic     resumed;
     fu_note_t note;
   } loss_evt_t;
 
@@ -115,8 +114,17 @@ module isz_loss #(
     S_NOTE    = 3'd1,
     S_WALK    = 3'd2,
     S_FINISH  = 3'd3,
-    S_RELEASE = 3'd4
+    S_RELEASE = 3'd4,
+    S_RETX    = 3'd5,
+    S_TAIL    = 3'd6
   } state_e;
+
+  typedef enum logic [1:0] {
+    R_READ   = 2'd0,
+    R_WAIT   = 2'd1,
+    R_DECIDE = 2'd2,
+    R_LINK   = 2'd3
+  } retx_step_e;
 
   // Pool operations of one walk step
   typedef struct packed {
@@ -335,7 +343,10 @@ module isz_loss #(
   t1_t              probe_gap;
   logic             probe_due;
   logic             probe_now;
-  logic             acked;
+  logic             tail_read;
+  logic             tail_issued;
+  logic             tail_received;
+  t1_t              tail_t1;
 
   assign load_view = view_parked ? parked_view : work;
 
@@ -377,6 +388,19 @@ module isz_loss #(
   logic                             note_desc_found;
   logic                             note_leave;
 
+  // Free received descriptors from the retransmit list
+  retx_step_e                       retx_step;
+  pidx_t                            retx_idx;
+  pidx_t                            retx_prev;
+  pidx_t                            retx_next;
+  logic                             retx_prev_valid;
+  logic                             retx_received;
+  logic                             retx_last;
+  logic  [                     3:0] retx_count;
+  logic                             retx_go;
+  logic                             retx_free;
+  logic                             retx_done;
+
   assign note_itt_found = itt_rsp_rdata.st.conn == evt.conn &&
       itt_rsp_rdata.st.rsn == evt.note.rsn && 32'(itt_rsp_rdata.dyn.desc_idx) < POOL_DEPTH &&
       (evt.note.code == code_t'(PT_RESYNC) || itt_rsp_rdata.dyn.attempt == evt.note.attempt);
@@ -395,6 +419,11 @@ module isz_loss #(
   end
 
   assign ops_done = todo == '0 && !itt_wait && !ttt_wait;
+
+  // A received descriptor leaves once the free FIFO takes it
+  assign retx_go   = state == S_RETX && retx_step == R_DECIDE && (!retx_received || free_room);
+  assign retx_free = retx_go && retx_received;
+  assign retx_done = retx_last || retx_count == 4'(MAX_STEPS);
   assign decide = state == S_WALK && cur_valid && ops_done && !walk_end && free_room;
   // A copy refused for order is resent when its hold ends, and never found lost before
   assign hold_lost = !cur_received && cur.dyn.order_hold && cur_hold_over;
@@ -412,9 +441,9 @@ module isz_loss #(
   assign nack_due = nack_age >= t1_t'(params.lost_nack_timeout_ns);
   assign query_now = evt.fire && trailing && nack_due && !failed && !limit_hit;
 
-  // A fire that finds nothing lost resends the tail as a probe, once until the next ACK
-  assign acked = !evt.fire && !evt.resumed;
-  assign probe_now = evt.fire && stopped && !moved && !failed && !work.snd.probe_sent && probe_due;
+  // A fire that finds nothing lost resends the tail as a probe, unless the peer has it
+  assign probe_now = evt.fire && stopped && !moved && !failed && !tail_received &&
+      !work.snd.probe_pending && probe_due;
 
   always_ff @(posedge clk) hold_t1 <= now_t1 + t1_t'(params.rto_min_ns);
 
@@ -477,6 +506,19 @@ module isz_loss #(
       desc_req_mask[DESC_G_DYN] = note_step == 3'd4;
       desc_req_wdata            = note_entry;
     end
+    if (state == S_TAIL) begin
+      desc_req_valid = tail_read && !tail_issued;
+      desc_req_write = 1'b0;
+      desc_req_idx   = work.snd.send_order.tail;
+    end
+    if (state == S_RETX) begin
+      desc_req_valid             = retx_step == R_READ || retx_step == R_LINK;
+      desc_req_write             = retx_step == R_LINK;
+      desc_req_idx               = retx_step == R_LINK ? retx_prev : retx_idx;
+      desc_req_mask              = '0;
+      desc_req_mask[DESC_G_NEXT] = retx_step == R_LINK;
+      desc_req_wdata.next        = retx_next;
+    end
   end
 
   assign desc_cur_go  = todo.desc_cur && desc_req_ready;
@@ -489,9 +531,9 @@ module isz_loss #(
   ) u_desc_free (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(decide && cur_received),
+      .s_valid((decide && cur_received) || retx_free),
       .s_ready(free_room),
-      .s_data (cur_idx),
+      .s_data (state == S_RETX ? retx_idx : cur_idx),
       .m_valid(desc_free_valid),
       .m_ready(desc_free_ready),
       .m_data (desc_free_idx),
@@ -551,6 +593,11 @@ module isz_loss #(
     if (!rst_n) begin
       state         <= S_IDLE;
       note_step     <= '0;
+      retx_step     <= R_READ;
+      retx_count    <= '0;
+      retx_prev_valid <= 1'b0;
+      tail_read     <= 1'b0;
+      tail_issued   <= 1'b0;
       active        <= 1'b0;
       steps         <= '0;
       issued        <= '0;
@@ -590,12 +637,15 @@ module isz_loss #(
         more <= 1'b0;
         want_wake <= 1'b0;
         want_query <= 1'b0;
-        walk_first <= !pend_evt.note.valid;
+        walk_first <= !pend_evt.note.valid && !load_view.snd.retx.valid;
         note_step <= '0;
+        retx_step <= R_READ;
+        retx_count <= '0;
+        retx_prev_valid <= 1'b0;
         fetch_pending <= load_view.snd.send_order.valid;
         walk_end <= !load_view.snd.send_order.valid;
         state         <= load_view.ctl.state != CONN_ACTIVE ? S_RELEASE :
-            (pend_evt.note.valid ? S_NOTE : S_WALK);
+            pend_evt.note.valid ? S_NOTE : load_view.snd.retx.valid ? S_RETX : S_WALK;
       end else begin
         case (state)
           S_NOTE: begin
@@ -607,9 +657,41 @@ module isz_loss #(
               default: ;
             endcase
             if (note_leave) begin
-              walk_first <= 1'b1;
-              state      <= S_WALK;
+              walk_first <= !work.snd.retx.valid;
+              state      <= work.snd.retx.valid ? S_RETX : S_WALK;
             end
+          end
+
+          // Step along the retransmit list, reading each entry and unlinking a received one
+          S_RETX: begin
+            case (retx_step)
+              R_READ: if (desc_req_ready) retx_step <= R_WAIT;
+              R_WAIT: if (desc_rsp_valid) retx_step <= R_DECIDE;
+              R_DECIDE: begin
+                if (retx_go) begin
+                  retx_count <= retx_count + 1'b1;
+                  if (!retx_received) retx_prev_valid <= 1'b1;
+                  if (retx_received && retx_prev_valid) begin
+                    retx_step <= R_LINK;
+                  end else if (retx_last || retx_count == 4'(MAX_STEPS - 1)) begin
+                    walk_first <= 1'b1;
+                    state      <= S_WALK;
+                  end else begin
+                    retx_step <= R_READ;
+                  end
+                end
+              end
+              default: begin
+                if (desc_req_ready) begin
+                  if (retx_done) begin
+                    walk_first <= 1'b1;
+                    state      <= S_WALK;
+                  end else begin
+                    retx_step <= R_READ;
+                  end
+                end
+              end
+            endcase
           end
 
           S_WALK: begin
@@ -712,8 +794,16 @@ module isz_loss #(
                 arm_want   <= work.snd.retx_timer_armed;
                 arm_cancel <= 1'b1;
               end
-              state <= S_FINISH;
+              tail_read   <= stopped && cur_idx != work.snd.send_order.tail;
+              tail_issued <= 1'b0;
+              state       <= S_TAIL;
             end
+          end
+
+          // Read the send time of the tail, from which the probe wait runs
+          S_TAIL: begin
+            if (desc_req_valid && desc_req_ready) tail_issued <= 1'b1;
+            if (!tail_read || desc_rsp_valid) state <= S_FINISH;
           end
 
           S_FINISH: begin
@@ -740,6 +830,7 @@ module isz_loss #(
       evt <= pend_evt;
       work <= load_view;
       fetch_idx <= load_view.snd.send_order.head;
+      retx_idx <= load_view.snd.retx.head;
       rack_sum <= 25'(load_view.snd.rack_rtt) + 25'(params.reorder_window_ns);
       nack_age <= now_t1 - load_view.snd.last_ack_time;
       rto_base  <= {load_view.snd.srtt, 1'b0} > 25'(params.rto_min_ns) ?
@@ -760,6 +851,36 @@ module isz_loss #(
           note_entry.dyn.retx_count <= '0;
           note_entry.dyn.send_t1    <= hold_t1;
           note_entry.dyn.order_hold <= 1'b1;
+        end
+      end
+
+      S_TAIL: begin
+        if (!tail_read) begin
+          tail_t1       <= cur.dyn.send_t1;
+          tail_received <= 1'b0;
+        end else if (desc_rsp_valid) begin
+          tail_t1       <= desc_rsp_rdata.dyn.send_t1;
+          tail_received <= judge_received;
+        end
+      end
+
+      S_RETX: begin
+        if (retx_step == R_WAIT && desc_rsp_valid) begin
+          // Pull data keeps its TTT entry until the send-order walk frees both
+          retx_received <= judge_received && desc_rsp_rdata.st.ptype != PT_PULL_DATA;
+          retx_next     <= desc_rsp_rdata.next;
+          retx_last     <= retx_idx == work.snd.retx.tail;
+        end
+        if (retx_go) begin
+          retx_idx <= retx_next;
+          if (!retx_received) begin
+            retx_prev <= retx_idx;
+          end else if (!retx_prev_valid) begin
+            work.snd.retx.head <= retx_next;
+            if (retx_last) work.snd.retx.valid <= 1'b0;
+          end else if (retx_last) begin
+            work.snd.retx.tail <= retx_prev;
+          end
         end
       end
 
@@ -835,8 +956,7 @@ module isz_loss #(
           if (!failed && !limit_hit) begin
             work.snd.retx_timer_armed <= stopped || trailing;
 
-            // An ACK allows the next probe, and a probe is owed only while packets are in flight
-            if (acked) work.snd.probe_sent <= 1'b0;
+            // A probe is owed only while packets are in flight
             if (!work.snd.send_order.valid) work.snd.probe_pending <= 1'b0;
 
             // Send the query, and wait the timeout again before the next one
@@ -860,9 +980,8 @@ module isz_loss #(
                                           cur_before_rack ? t1_t'(rack_sum) :
                                           progress ? t1_t'(rto_base) : rto);
             nack_t1 <= work.snd.last_ack_time + t1_t'(params.lost_nack_timeout_ns);
-            // The probe wait runs from the later of the last sample's ACK and the head's send
-            probe_ref <= sampled && t1_before_eq(cur.dyn.send_t1, sample_end) ? sample_end :
-                                                                             cur.dyn.send_t1;
+            // The probe wait runs from the later of the last sample's ACK and the last send
+            probe_ref <= sampled && t1_before_eq(tail_t1, sample_end) ? sample_end : tail_t1;
           end
           3'd1: begin
             arm_gap  <= arm_t1 - now_t1;
@@ -880,12 +999,14 @@ module isz_loss #(
             if (probe_gap[T1_W-1]) probe_gap <= '0;
           end
           3'd4: begin
-            // Send the probe, or wait for it while the head is not yet due
-            if (probe_now) begin
-              work.snd.probe_pending <= 1'b1;
-              work.snd.probe_sent    <= 1'b1;
-            end else if (stopped && !failed && !work.snd.probe_sent && probe_gap < arm_gap) begin
-              arm_gap <= probe_gap;
+            // Ask for the probe and wait a whole probe time after it, or wait for the probe time
+            if (probe_now) work.snd.probe_pending <= 1'b1;
+            if (stopped && !failed && !tail_received) begin
+              if (probe_now || work.snd.probe_pending) begin
+                if (t1_t'(probe_base) < arm_gap) arm_gap <= t1_t'(probe_base);
+              end else if (probe_gap < arm_gap) begin
+                arm_gap <= probe_gap;
+              end
             end
           end
           3'd5: arm_deadline <= now + time_t'(arm_gap);
@@ -920,7 +1041,6 @@ module isz_loss #(
   assign requeue_push    = rel_valid && active && more;
   assign requeue_in.conn = evt.conn;
   assign requeue_in.fire = 1'b0;
-  assign requeue_in.resumed = 1'b1;
   assign requeue_in.note = '0;
 
   // Wake the ACK class for the query while the lock is held, and the data class at release
@@ -1038,7 +1158,8 @@ module isz_loss #(
 
   a_desc_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      desc_rsp_valid |-> read_out || (state == S_NOTE && note_step == 3'd3));
+      desc_rsp_valid |-> read_out || (state == S_NOTE && note_step == 3'd3) ||
+      (state == S_RETX && retx_step == R_WAIT) || (state == S_TAIL && tail_issued));
 
   a_response_lands_free :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rsp_keep |-> !cur_valid);

@@ -336,8 +336,7 @@ package isz_pkg;
     t1_t         last_ack_time;
     logic        query_pending;
     logic        probe_pending;
-    logic        probe_sent;
-    logic [3:0]  reserved;
+    logic [4:0]  reserved;
   } ctx_snd_t;
 
   typedef struct packed {

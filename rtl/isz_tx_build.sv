@@ -451,6 +451,7 @@ module isz_tx_build #(
             d.beat0                = beat_t'(data_header(moved, ctx.ctl.peer_conn, req.conn));
             d.user                 = data_user(data_header(moved, ctx.ctl.peer_conn, req.conn));
             d.cnt[CNT_RETRANSMIT]  = 1'b1;
+            d.cnt[CNT_RESYNC_SENT] = build_desc.dyn.resync;
             d.cnt[CNT_TX_PACKETS]  = 1'b1;
           end
         end

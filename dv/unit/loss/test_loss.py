@@ -408,20 +408,26 @@ async def loss_no_rack_sample(dut):
 
 @cocotb.test()
 async def loss_tail_probe(dut):
-    """With nothing lost, a fire after the probe time sets the tail probe once and wakes the data
-    class, the timer waits for the head's timeout next, and an ACK allows the next probe."""
+    """With nothing lost, a fire after the probe time asks for the tail probe and wakes the data
+    class. The probe wait runs from the last send or the last sample, whichever is later, so the
+    probe repeats while nothing answers."""
     tb = LossHarness(dut, seed=11)
     await tb.start()
     rto_min, probe_min = tb.params["rto_min_ns"], tb.params["probe_min_ns"]
     srtt = 400
-    rto, pto = max(rto_min, 2 * srtt), max(probe_min, 2 * srtt)
+    backoff = 2
+    rto, pto = max(rto_min, 2 * srtt) << backoff, max(probe_min, 2 * srtt)
 
     def deadline_of(t1):
         return tb.now() + ((t1 - tb.now()) & 0xFFFFFFFF)
 
+    def stamp():
+        return tb.now() & 0xFFFFFFFF
+
     head_t1 = (tb.now() - 100) & 0xFFFFFFFF
+    tail_t1 = head_t1 + 20
     active(tb, 1, srtt=srtt, rack_t1=(head_t1 - 500) & 0xFFFFFFFF, rack_rtt=400,
-           retx_timer_armed=1)
+           rto_backoff=backoff, retx_timer_armed=1)
     idxs = tb.send_list(1, [dict(st=dict(psn=p), dyn=dict(send_t1=head_t1 + 10 * (p - 3)))
                             for p in range(3, 6)])
     tb.set_ctx(1, peer=dict(rcv_base=3, ack_base=3))
@@ -430,46 +436,64 @@ async def loss_tail_probe(dut):
     ctx = tb.get_ctx(1)
     arm = tb.out["arm"][-1]
     cocotb.log.info("after the ACK: arm at %d ns, probe due at %d ns", arm["deadline"],
-                    deadline_of(head_t1 + pto))
-    assert ctx["snd"]["probe_pending"] == 0 and ctx["snd"]["probe_sent"] == 0
-    assert arm["cancel"] == 0 and abs(arm["deadline"] - deadline_of(head_t1 + pto)) < 50
+                    deadline_of(tail_t1 + pto))
+    assert ctx["snd"]["probe_pending"] == 0
+    assert arm["cancel"] == 0 and abs(arm["deadline"] - deadline_of(tail_t1 + pto)) < 50
 
-    cocotb.log.info("fire after the probe time")
-    while tb.now() < arm["deadline"]:
-        await RisingEdge(dut.clk)
-    tb.fire(1)
-    await tb.settle()
-    ctx = tb.get_ctx(1)
-    assert ctx["snd"]["probe_pending"] == 1 and ctx["snd"]["probe_sent"] == 1
-    assert tb.out["wake"] == [dict(conn=1, ack=0)]
-    assert ctx["snd"]["retx"]["valid"] == 0
-    assert list_order(tb, ctx["snd"]["send_order"]) == idxs
-    assert all(tb.desc.get(i)["dyn"]["retx_count"] == 0 for i in idxs)
-    arm = tb.out["arm"][-1]
-    assert arm["cancel"] == 0 and abs(arm["deadline"] - deadline_of(head_t1 + rto)) < 50
+    for probe in range(2):
+        cocotb.log.info("probe %d: fire after the probe time", probe)
+        while tb.now() < arm["deadline"]:
+            await RisingEdge(dut.clk)
+        tb.fire(1)
+        await tb.settle()
+        fired = tb.now()
+        ctx = tb.get_ctx(1)
+        assert ctx["snd"]["probe_pending"] == 1
+        assert tb.out["wake"] == [dict(conn=1, ack=0)] * (probe + 1)
+        assert ctx["snd"]["retx"]["valid"] == 0
+        assert list_order(tb, ctx["snd"]["send_order"]) == idxs
+        arm = tb.out["arm"][-1]
+        assert arm["cancel"] == 0 and 0 <= arm["deadline"] - (fired - 200) <= pto + 200
 
-    cocotb.log.info("a second fire before the timeout sends no second probe")
-    tb.set_ctx(1, snd=dict(probe_pending=0))
-    tb.fire(1)
-    await tb.settle()
-    ctx = tb.get_ctx(1)
-    assert ctx["snd"]["probe_pending"] == 0 and len(tb.out["wake"]) == 1
-    assert abs(tb.out["arm"][-1]["deadline"] - deadline_of(head_t1 + rto)) < 50
+        cocotb.log.info("probe %d: the scheduler resends the tail, and a fire at once finds no "
+                        "probe due", probe)
+        tail_t1 = stamp()
+        tb.desc.put(idxs[-1], st=dict(conn=1, ptype=E["PT_PUSH"], psn=5),
+                    dyn=dict(send_t1=tail_t1, retx_count=probe + 1))
+        tb.set_ctx(1, snd=dict(probe_pending=0))
+        tb.fire(1)
+        await tb.settle()
+        ctx = tb.get_ctx(1)
+        assert ctx["snd"]["probe_pending"] == 0 and len(tb.out["wake"]) == probe + 1
+        arm = tb.out["arm"][-1]
+        assert abs(arm["deadline"] - deadline_of(tail_t1 + pto)) < 50
+    assert ctx["snd"]["rto_backoff"] == backoff
 
-    cocotb.log.info("an ACK with a later sample restarts the probe wait from that sample, and "
-                    "the timer waits for the earlier of the probe and the head's timeout")
+    cocotb.log.info("an ACK with a later sample restarts the probe wait from that sample")
     sample_end = (tb.now() - 50) & 0xFFFFFFFF
     rack_t1 = (head_t1 - 100) & 0xFFFFFFFF
-    tb.set_ctx(1, snd=dict(rack_t1=rack_t1, rack_rtt=(sample_end - rack_t1) & 0xFFFFFFFF,
-                           rto_backoff=2))
+    tb.set_ctx(1, snd=dict(rack_t1=rack_t1, rack_rtt=(sample_end - rack_t1) & 0xFFFFFFFF))
     tb.follow_up(1)
     await tb.settle()
     ctx = tb.get_ctx(1)
-    assert ctx["snd"]["probe_sent"] == 0 and ctx["snd"]["retx"]["valid"] == 0
+    assert ctx["snd"]["retx"]["valid"] == 0
     arm = tb.out["arm"][-1]
-    expected = min(deadline_of(sample_end + pto), deadline_of(head_t1 + (rto << 2)))
-    assert expected == deadline_of(sample_end + pto)
-    assert arm["cancel"] == 0 and abs(arm["deadline"] - expected) < 50
+    assert arm["cancel"] == 0 and abs(arm["deadline"] - deadline_of(sample_end + pto)) < 50
+
+    cocotb.log.info("a tail the peer reports received is not probed")
+    tb.set_ctx(1, peer=dict(rcv_bitmap=0b100))
+    tb.follow_up(1)
+    await tb.settle()
+    arm = tb.out["arm"][-1]
+    assert abs(arm["deadline"] - deadline_of(head_t1 + rto)) < 50
+    probe_time = deadline_of(sample_end + pto)
+    while tb.now() < probe_time + 100:
+        await RisingEdge(dut.clk)
+    wakes = len(tb.out["wake"])
+    tb.fire(1)
+    await tb.settle()
+    assert tb.get_ctx(1)["snd"]["probe_pending"] == 0 and len(tb.out["wake"]) == wakes
+    tb.set_ctx(1, peer=dict(rcv_bitmap=0))
 
     cocotb.log.info("an ACK that empties the list drops a pending probe")
     tb.set_ctx(1, snd=dict(probe_pending=1), peer=dict(rcv_base=6, ack_base=6))
@@ -482,8 +506,8 @@ async def loss_tail_probe(dut):
 
 @cocotb.test()
 async def loss_probe_before_sample(dut):
-    """Before the first RTT sample the probe wait runs from the head's send time, and a fire
-    that resends by timeout sends no probe."""
+    """Before the first RTT sample the probe wait runs from the last send, and a fire that
+    resends by timeout sends no probe."""
     tb = LossHarness(dut, seed=12)
     await tb.start()
     rto_min, probe_min = tb.params["rto_min_ns"], tb.params["probe_min_ns"]
@@ -507,7 +531,59 @@ async def loss_probe_before_sample(dut):
     await tb.settle()
     ctx = tb.get_ctx(2)
     assert ctx["snd"]["retx"] == dict(head=idxs[0], tail=idxs[0], valid=1)
-    assert ctx["snd"]["probe_pending"] == 0 and ctx["snd"]["probe_sent"] == 0
+    assert ctx["snd"]["probe_pending"] == 0
+
+
+@cocotb.test()
+async def loss_retx_received_freed(dut):
+    """A follow-up frees the descriptors on the retransmit list that the peer reports received
+    and links the others past them, except pull data, which waits for its resend."""
+    tb = LossHarness(dut, seed=13, backpressure=0.2)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 1, srtt=1000)
+    idxs = [4, 5, 6, 7, 8]
+    received = {4, 6, 8}
+    for n, idx in enumerate(idxs):
+        tb.desc.put(idx, st=dict(conn=1, ptype=E["PT_PUSH"], psn=10 + n),
+                    dyn=dict(send_t1=t1, on_retx=1), next=idxs[n + 1] if n + 1 < len(idxs) else 0)
+    bitmap = sum(1 << (idx - 4) for idx in received)
+    tb.set_ctx(1, snd=dict(retx=dict(head=idxs[0], tail=idxs[-1], valid=1)),
+               peer=dict(rcv_base=10, ack_base=10, rcv_bitmap=bitmap))
+    tb.follow_up(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    cocotb.log.info("freed %s, retransmit list %s", tb.desc_freed,
+                    list_order(tb, ctx["snd"]["retx"]))
+    assert sorted(tb.desc_freed) == sorted(received)
+    assert list_order(tb, ctx["snd"]["retx"]) == [5, 7]
+    assert ctx["snd"]["retx"]["tail"] == 7
+
+    cocotb.log.info("every entry received, pull data kept")
+    tb.desc_freed.clear()
+    for n, idx in enumerate((9, 10, 11)):
+        ptype = E["PT_PULL_DATA"] if idx == 10 else E["PT_PUSH"]
+        tb.desc.put(idx, st=dict(conn=2, ptype=ptype, psn=20 + n, ttt_idx=3),
+                    dyn=dict(send_t1=t1, on_retx=1), next=idx + 1 if idx < 11 else 0)
+    active(tb, 2, srtt=1000)
+    tb.set_ctx(2, snd=dict(retx=dict(head=9, tail=11, valid=1)),
+               peer=dict(rcv_base=23, ack_base=23))
+    tb.follow_up(2)
+    await tb.settle()
+    ctx = tb.get_ctx(2)
+    assert sorted(tb.desc_freed) == [9, 11]
+    assert ctx["snd"]["retx"] == dict(head=10, tail=10, valid=1)
+    assert tb.ttt_freed == []
+
+    cocotb.log.info("a list with every entry received ends empty")
+    tb.desc_freed.clear()
+    tb.desc.put(12, st=dict(conn=3, ptype=E["PT_PUSH"], psn=30), dyn=dict(send_t1=t1, on_retx=1))
+    active(tb, 3, srtt=1000)
+    tb.set_ctx(3, snd=dict(retx=dict(head=12, tail=12, valid=1)),
+               peer=dict(rcv_base=31, ack_base=31))
+    tb.follow_up(3)
+    await tb.settle()
+    assert tb.desc_freed == [12] and tb.get_ctx(3)["snd"]["retx"]["valid"] == 0
 
 
 @cocotb.test()
