@@ -540,7 +540,8 @@ module isz_tx_build #(
       if (d.send) begin
         d.outcome = plan.paced ? FIN_CALENDAR : FIN_REQUEUE;
         d.due     = plan.release_time + t1_t'(plan.interval);
-      end else if (rnr_discard) begin
+      end else if (rnr_discard || plan.data_path == DATA_PROBE) begin
+        // Look again after a probe that sent nothing, because other data may wait
         d.outcome = FIN_REQUEUE;
       end else if (plan.data_path == DATA_PACED) begin
         d.outcome = FIN_CALENDAR;
