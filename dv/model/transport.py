@@ -279,8 +279,10 @@ class Model:
         for step in range(gap - 1):
             skipped = self.initiator_txn(c.peer_inst, c.peer_id, (start + step) % lay.SEQ_MOD)
             if skipped is not None:
-                self.check(self.allow_give_up, f"{where}: ordered connection skipped "
-                           f"{skipped.name()}")
+                # A resync skips the RSN of a transaction its initiator gave up on
+                initiator = self.connection(c.peer_inst, c.peer_id)
+                self.check(self.allow_give_up or initiator.may_give_up, f"{where}: ordered "
+                           f"connection skipped {skipped.name()}")
                 skipped.skipped = True
         c.last_first_rsn = txn.rsn
 

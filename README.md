@@ -125,12 +125,10 @@ module and do not fail `make test`.
 | pacing target | `test_pacing` fails: 24.6 % of paced pushes within 64 ns of their pacing time, p99 4,331 ns late, against 81.1 % and 1,097 ns before this round of changes. The cause of the fall was not traced. Candidates are the immediate retransmit arms that now stand in for skipped ACK follow-ups, and the timer-queue place that every BACK and EACK now reserves. The release buffer is first in, first out, so its head waits on its gap while others queue behind it, and timer arms stall the scheduler. |
 | ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail: up to 612 cycles at full load, with some pushes not sent within 1,000 cycles, and 145 to 202 cycles with one other pair busy. In one case three pushes were in flight with a window of two packets. A transmit acquire waits behind earlier acquires of busy connections, because the context store grants each port in its request order. |
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
-| tail-loss probe | The probe timer of the specification (resend the most recently sent packet after max(`probe_min_ns`, 2 x smoothed RTT) without an ACK) is not built in `isz_loss`. Only RACK and the retransmit timeout resend. |
-| spurious resends | Before a connection's first RTT sample, RACK judges against a RACK time of zero, so a packet sent in the half of the 32-bit range below a wrap counts as lost one reorder window after it leaves. Leaving RACK out until the first sample made `test_retransmit_limit` stall, because no probe timer stands in, so `loss_no_rack_sample` in `dv/unit/loss` stays an expected failure. |
 | cache thrash | `test_cache_thrash_no_probe` (`dv/top/test_hazard.py`) fails at 256 connections after the area changes were merged: two pulls of b:20 make no progress for 41,000 cycles with the loss timers at 1 ms. It passed with the fix for skipped ACK follow-ups before that merge. |
 | timer arms | Found by reading the RTL, not simulated: the immediate retransmit arm that replaces a skipped ACK follow-up can be overwritten by a later arm of a walk already in progress for the connection, and a cancel from loss recovery and an arm from the scheduler reach the wheel through different arbiter inputs, so they may cross. |
 | RNR retry receipt | A receipt overwritten by another PSN's before loss recovery reaches an attempt-n descriptor leaves that descriptor to be resent until the peer reports the PSN acknowledged. An order-wait NACK for a copy already on the retransmit list does not hold it. Both were found by reading the RTL and are not simulated. |
-| loss recovery, read | Found by reading the RTL, not simulated: descriptors on the retransmit list are freed only after they are resent, not when the peer reports them received, and a connection parked on the descriptor-pool wait list ignores the wake for a retransmission. |
+| loss recovery, read | Found by reading the RTL, not simulated: a connection parked on the descriptor-pool wait list ignores the wake for a retransmission. Pull data on the retransmit list that the peer reports received is freed only after its resend, because the send-order walk frees its TTT entry, and a follow-up looks at no more than eight entries of the retransmit list. |
 | resync below the base | A resync of a pull that waits for RNR redelivery, arriving after the request window's base has moved past it, counts as a duplicate, and the pull is redelivered later. The specification's resync table calls it a duplicate too. A resync-closed pull on a blocked ordered connection, and teardown of a closed entry still on the target RNR queue, have no test. |
 | area | The 256-connection build is 336,595 standard cells (`make synth`), under 400,000. The context store is 60,703, over its 60,000, because three ports (receive, transmit, configuration) see the whole context and five ports keep release buffers. The context is 1,843 bits against a budget of about 1,300. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver (worst -24,064.89 ps on a RAM write mask in the receive processor at 256 connections). With those drivers disabled the worst slack is +136.20 ps at 256 connections and +153.16 ps at 2,048. Hold, the BC corner and placed timing have not run on the transport. |
