@@ -22,11 +22,11 @@ module isz_tx_sched #(
     output isz_pkg::conn_t                                   acq_conn,
     input  logic                                             gnt_valid,
     input  isz_pkg::conn_t                                   gnt_conn,
-    input  isz_tx_pkg::tx_view_t                             gnt_ctx,
+    input  isz_pkg::ctx_t                                    gnt_ctx,
     output logic                                             rel_valid,
     output isz_pkg::conn_t                                   rel_conn,
     output isz_pkg::seg_mask_t                               rel_mask,
-    output isz_tx_pkg::tx_view_t                             rel_ctx,
+    output isz_pkg::ctx_t                                    rel_ctx,
     input  logic                                             desc_alloc_valid,
     output logic                                             desc_alloc_ready,
     input  isz_pkg::pidx_t                                   desc_alloc_idx,
@@ -55,6 +55,7 @@ module isz_tx_sched #(
     output isz_pkg::ttt_t                                    ttt_req_wdata,
     input  logic                                             ttt_rsp_valid,
     input  isz_pkg::ttt_t                                    ttt_rsp_rdata,
+    input  isz_pkg::order_t                                  order,
     output logic                                             arm_valid,
     input  logic                                             arm_ready,
     output isz_pkg::arm_t                                    arm,
@@ -390,6 +391,7 @@ module isz_tx_sched #(
   desc_t                       desc_write_data;
   logic                        arm_push;
   arm_t                        arm_entry;
+  arm_t                        arm_stamped;
   logic                        direct_valid;
   tx_beat_t                    direct_beat;
   logic                        paced_valid;
@@ -481,6 +483,12 @@ module isz_tx_sched #(
   assign ttt_write_accept  = ttt_write_valid && ttt_req_ready;
   assign ttt_read_accept   = ttt_read_valid && !ttt_write_valid && ttt_req_ready;
 
+  // Stamp the timer request as it is queued
+  always_comb begin
+    arm_stamped       = arm_entry;
+    arm_stamped.order = order;
+  end
+
   // Output buffers and timer requests
   isz_tx_out u_out (
       .clk             (clk),
@@ -499,7 +507,7 @@ module isz_tx_sched #(
       .settle_release  (settle_release),
       .settle_arm      (settle_arm),
       .arm_push        (arm_push),
-      .arm_entry       (arm_entry),
+      .arm_entry       (arm_stamped),
       .arm_valid       (arm_valid),
       .arm_ready       (arm_ready),
       .arm             (arm),
