@@ -342,7 +342,8 @@ package isz_pkg;
     logic [3:0]  rto_backoff;
     t1_t         last_ack_time;
     logic        query_pending;
-    logic [5:0]  reserved;
+    logic        probe_pending;
+    logic [4:0]  reserved;
   } ctx_snd_t;
 
   typedef struct packed {

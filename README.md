@@ -125,12 +125,10 @@ module and do not fail `make test`.
 | pacing target | `test_pacing` fails: 50.2 % of paced pushes within 64 ns of their pacing time, p99 2,577 ns late, none early (81.1 % and 1,097 ns before this round of changes). Headers leave the release buffer within 42 ns of their T1, so the lateness comes from late decisions. Every BACK and EACK now reserves a place in the receive processor's timer queue, and a skipped ACK follow-up arms the retransmit timer for now. Those arms keep the timer wheel busy with fires, so ACKs wait up to 2,407 cycles at the receive port (at most 7 with the earlier skips). The same build with skips that leave the walk to the retransmit timer, as before this round, reaches 79.8 % (p99 1,289 ns). Its remaining late gaps are also late decisions, whose cause was not traced. |
 | ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail: up to 845 cycles at full load, with some pushes not sent within 1,000 cycles, and up to 116 (window), 112 (in flight) and 139 (cwnd) cycles with one other pair busy. In one case three pushes were in flight with a window of two packets. Grants to the transmit port now pass its older acquires of held connections, but the receive port still grants in its request order, so an ACK's acquire waits up to 95 cycles behind that port's acquire of a busy connection. Timer walks hold a connection for up to 44 cycles, against the 8-cycle bound. |
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
-| tail-loss probe | The probe timer of the specification (resend the most recently sent packet after max(`probe_min_ns`, 2 x smoothed RTT) without an ACK) is not built in `isz_loss`. Only RACK and the retransmit timeout resend. |
-| spurious resends | Before a connection's first RTT sample, RACK judges against a RACK time of zero, so a packet sent in the half of the 32-bit range below a wrap counts as lost one reorder window after it leaves. Leaving RACK out until the first sample made `test_retransmit_limit` stall, because no probe timer stands in, so `loss_no_rack_sample` in `dv/unit/loss` stays an expected failure. |
 | cache thrash | `test_cache_thrash_no_probe` (`dv/top/test_hazard.py`) fails at 256 connections. The network swaps two pull requests of the ordered connection b:20 while an earlier push is still on its way, so A holds the later request and refuses the earlier one with `NK_ORDER_WAIT`. As specified, B resends the refused copy `rto_min_ns` after the NACK, and the test sets that to 1 ms, so the pulls wait past the 41,000-cycle watchdog and the resend fails the check that nothing is resent. With the watchdog raised past 1 ms the run ends at cycle 428,457 with that one resend, and every other check passes. The RTL follows the specification here (`test_order_wait_pull_hold` checks the refusal and the hold), and the test's expectation is still open. |
 | timer arms | Found by reading the RTL, not simulated: the immediate retransmit arm that replaces a skipped ACK follow-up can be overwritten by a later arm of a walk already in progress for the connection, and a cancel from loss recovery and an arm from the scheduler reach the wheel through different arbiter inputs, so they may cross. |
 | RNR retry receipt | A receipt overwritten by another PSN's before loss recovery reaches an attempt-n descriptor leaves that descriptor to be resent until the peer reports the PSN acknowledged. An order-wait NACK for a copy already on the retransmit list does not hold it. Both were found by reading the RTL and are not simulated. |
-| loss recovery, read | Found by reading the RTL, not simulated: descriptors on the retransmit list are freed only after they are resent, not when the peer reports them received, and a connection parked on the descriptor-pool wait list ignores the wake for a retransmission. |
+| loss recovery, read | Pull data on the retransmit list that the peer reports received is freed only after its resend, because the send-order walk frees its TTT entry, and a follow-up looks at no more than eight entries of the retransmit list. |
 | lost-NACK query | While the peer's acknowledged base trails, a resend arms the shared retransmit timer for `rto_min_ns` after it leaves, and that deadline replaces the lost-NACK time until the timer fires. A NACK query can therefore come up to `rto_min_ns` late. No test measures the query time. |
 | area | The 256-connection build is 336,595 standard cells (`make synth`), under 400,000. The context store is 60,703, over its 60,000, because three ports (receive, transmit, configuration) see the whole context and five ports keep release buffers. The context is 1,843 bits against a budget of about 1,300. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver (worst -24,064.89 ps on a RAM write mask in the receive processor at 256 connections). With those drivers disabled the worst slack is +136.20 ps at 256 connections and +153.16 ps at 2,048. Hold, the BC corner and placed timing have not run on the transport. |
