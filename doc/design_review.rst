@@ -407,7 +407,10 @@ sit in register-file macros. The changed plan was reviewed in the same way.
      - A walk reserves its free-list and pool RAM steps before it acquires,
        and does fewer and re-queues when it gets fewer. Not built yet.
      - dv/top/test_lossy.py ``test_ack_base_jump`` runs ACKs that move the
-       base by up to 26 PSNs. The hold-bound assertion is not written
+       base by up to 26 PSNs. dv/top/test_findings.py
+       ``test_back_to_back_acks_to_decision`` takes four such ACKs on
+       consecutive cycles and is a known issue (up to 69 cycles to the next
+       push). The hold-bound assertion is not written
    * - 4
      - The scheduler's rate table keeps the old generation across teardown
        and set-up, so a rate result of the old connection is written into

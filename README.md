@@ -35,6 +35,8 @@ SystemVerilog for one clock near 400 MHz on ASAP7.
   ordered delivery.
 - Coalesced BACK and EACK acknowledgements with data-received,
   data-acknowledged and request bitmaps.
+- RACK loss detection, a tail-loss probe and a backed-off retransmit
+  timeout, with the send time of every transmission kept for its ACK.
 - RNR with attempt numbers, completion-in-error, NACK list and NACK query,
   resync, retransmit limit.
 - Context store with a write-back cache in register-file macros, banked SRAM
@@ -50,8 +52,9 @@ SystemVerilog for one clock near 400 MHz on ASAP7.
 The documents in `doc/` give the details: `interface.rst` is the
 specification of everything seen at the ports, `microarchitecture.rst`
 describes the units, `rate_update.rst` the rate arithmetic,
-`design_review.rst` the review findings and their tests, `models.rst` the
-protocol models and `formal.rst` the proofs of the common parts.
+`design_review.rst` the review findings and their tests, `test_plan.rst` the
+cover points, `models.rst` the protocol models and `formal.rst` the proofs of
+the common parts.
 
 ## Building and testing
 
@@ -93,11 +96,12 @@ configuration struct.
 | Timer lateness, 8,192 armed, two level-1 slots of 2,816 at 12 per 32 ns slot | 0 to 128 ns | 0 to 79 ns | `make test` (dv/unit/timer_wheel) |
 | Rate-update error against the float reference | 1 LSB | 1 LSB | `make test` (dv/unit/rue) |
 | Context grant latency, idle: hit, clean miss, dirty miss | | 2, 3, 4 cycles | `make test` (dv/unit/ctx_store) |
-| Context store throughput under thrash, per slice | | 0.678 and 0.701 acquires per cycle | `make test` (dv/unit/ctx_store) |
-| Packets per cycle each way, 2,048 connections, random traffic, two instances | 0.25 over 200,000 cycles | 0.219 TX and RX, falling from about 0.25 at the start of the window (before the last merges of the receive processor and loss recovery; the latest CI run ended in the drain with 11 transactions open and its figure was not recorded) | `make test` (dv/top/test_targets.py) |
+| Context store throughput under thrash, per slice | | 0.713 and 0.715 acquires per cycle | `make test` (dv/unit/ctx_store) |
+| Packets per cycle each way, 2,048 connections, random traffic, two instances | 0.25 over 200,000 cycles | 0.175 and 0.172 TX, 0.166 and 0.158 RX, falling from about 0.235 in the first 10,000 cycles | `make test` (dv/top/test_targets.py) |
 | Paced pushes at 90 Mpps on 2,048 connections, against the pacing time of the specification | 99 % within 64 ns, none early | 50.2 % within 64 ns, p99 2,577 ns late (81.1 % and 1,097 ns before the changes of this round) | `make test` (dv/top/test_targets.py) |
-| Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, all connections busy | 40 | up to 612, and some pushes not sent within 1,000 cycles | `make test` (dv/top/test_targets.py) |
-| The same with one other connection pair busy: window, in flight, cwnd cases | 40 | up to 171, 202 and 145 | `make test` (dv/top/test_targets.py) |
+| Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, all connections busy | 40 | 67 to 845, and some pushes not sent within 1,000 cycles | `make test` (dv/top/test_targets.py) |
+| The same for four ACKs on consecutive cycles, each opening a window by 8 | 40 | 29 to 69, 19 of 24 above 40 | `make test` (dv/top/test_findings.py) |
+| The same with one other connection pair busy: window, in flight, cwnd cases | 40 | up to 116, 112 and 139 | `make test` (dv/top/test_targets.py) |
 | Pull data through the receive processor | one per cycle at peak | 64 in 64 cycles | `make test` (dv/unit/rx_proc) |
 | Standard cells of the 256-connection build | 400,000, and 60,000 per unit | 336,595 and 984 macros (context store 60,703, transaction sublayer 55,988, receive processor 55,921, scheduler 52,068, every other unit under 33,000) | `make synth` |
 | Layout of the 256-connection units | every net routed, no DRC violation, no negative slack at WC and BC | not met, see `syn/README.rst` (registers fail global routing, timer wheel and rate port did not finish routing) | `make pnr` |
@@ -126,18 +130,20 @@ module and do not fail `make test`.
 | ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail: up to 845 cycles at full load, with some pushes not sent within 1,000 cycles, and up to 116 (window), 112 (in flight) and 139 (cwnd) cycles with one other pair busy. In one case three pushes were in flight with a window of two packets. Grants to the transmit port now pass its older acquires of held connections, but the receive port still grants in its request order, so an ACK's acquire waits up to 95 cycles behind that port's acquire of a busy connection. Timer walks hold a connection for up to 44 cycles, against the 8-cycle bound. |
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
 | cache thrash | `test_cache_thrash_no_probe` (`dv/top/test_hazard.py`) fails at 256 connections. The network swaps two pull requests of the ordered connection b:20 while an earlier push is still on its way, so A holds the later request and refuses the earlier one with `NK_ORDER_WAIT`. As specified, B resends the refused copy `rto_min_ns` after the NACK, and the test sets that to 1 ms, so the pulls wait past the 41,000-cycle watchdog and the resend fails the check that nothing is resent. With the watchdog raised past 1 ms the run ends at cycle 428,457 with that one resend, and every other check passes. The RTL follows the specification here (`test_order_wait_pull_hold` checks the refusal and the hold), and the test's expectation is still open. |
-| timer arms | Found by reading the RTL, not simulated: the immediate retransmit arm that replaces a skipped ACK follow-up can be overwritten by a later arm of a walk already in progress for the connection, and a cancel from loss recovery and an arm from the scheduler reach the wheel through different arbiter inputs, so they may cross. |
-| RNR retry receipt | A receipt overwritten by another PSN's before loss recovery reaches an attempt-n descriptor leaves that descriptor to be resent until the peer reports the PSN acknowledged. An order-wait NACK for a copy already on the retransmit list does not hold it. Both were found by reading the RTL and are not simulated. |
+| timer arms | Every timer request carries an order stamp taken when it is queued, and the wheel takes the oldest of its four sources first, so an arm and a cancel of one timer reach it in the order of the locks they were decided under (`dv/unit/timer_wheel` `test_arm_order`). That each unit queues its request before it releases its lock was checked by reading the RTL, not by an assertion, and the order test models the four queues rather than the real units. An immediate arm can still be pushed back by an arm for a later deadline decided under a later lock, which delays the walk to that deadline. The stamp merge and the two-bit pool-wait membership have not been synthesized or timed. |
+| RNR retry receipt | Found by reading the RTL: a receipt overwritten by another PSN's before loss recovery reaches an attempt-n descriptor leaves that descriptor to be resent until the peer reports the PSN acknowledged, and an order-wait NACK for a copy already on the retransmit list does not hold it. `test_rnr_receipts_of_two_psns_second_retry_lost` (`dv/top/test_findings.py`) answers two PSNs with RNR 11 cycles apart and loses the second retry on 7 connections, and passes, so the exact interleaving has not been reached in simulation. |
 | loss recovery, read | Pull data on the retransmit list that the peer reports received is freed only after its resend, because the send-order walk frees its TTT entry, and a follow-up looks at no more than eight entries of the retransmit list. |
 | lost-NACK query | While the peer's acknowledged base trails, a resend arms the shared retransmit timer for `rto_min_ns` after it leaves, and that deadline replaces the lost-NACK time until the timer fires. A NACK query can therefore come up to `rto_min_ns` late. No test measures the query time. |
 | area | The 256-connection build is 336,595 standard cells (`make synth`), under 400,000. The context store is 60,703, over its 60,000, because three ports (receive, transmit, configuration) see the whole context and five ports keep release buffers. The context is 1,843 bits against a budget of about 1,300. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver (worst -24,064.89 ps on a RAM write mask in the receive processor at 256 connections). With those drivers disabled the worst slack is +136.20 ps at 256 connections and +153.16 ps at 2,048. Hold, the BC corner and placed timing have not run on the transport. |
 | layout | `make pnr` has not laid out any unit to sign-off (see `syn/README.rst`). The registers fail global routing from local congestion, and the timer wheel and rate port were stopped in the detailed router. The rate-update engine, scheduler and context store have not run. |
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot, with re-arms at about one per 4 cycles. At 2,944 in a level-1 slot the cascade falls behind (329 ns late). Its SRAM is about 0.78 Mbit against the plan's 0.6. |
-| grant order | Grants still follow each port's request order, so a port's acquire of a free connection waits behind its acquire of a held one (finding 2 of the review of the area change). Building it needs a lock-slot field on every port's acquire and grant and a grant capture by slot in every client. |
-| walk reservation | Walks do not reserve free-list and pool RAM steps before they acquire, from the review of the area change. The hold-bound assertion for back-to-back ACKs that free 8 or more descriptors is not written. |
+| grant order | Grants to the transmit port pass its older acquires of held connections and carry the lock slot (finding 2 of the review of the area change, `grant_passes_held` in `dv/unit/ctx_store`). The other five ports still grant in their request order, because the receive processor and the other clients take grants in slot order. The rate port acquires 6 cycles after a result arrives, a figure read from the RTL, and the gap between the wake and the transmit acquire was not measured. |
+| walk reservation | Walks do not reserve free-list and pool RAM steps before they acquire (finding 3 of the review of the area change), and the hold-bound assertion is not written. A monitor in `test_ack_base_jump` saw the timer port hold a lock for up to 41 cycles (13 of 14 holds over 8), against the plan's 8. `test_back_to_back_acks_to_decision` (`dv/top/test_findings.py`, four ACKs on consecutive cycles that each open a window by 8) fails: the next push follows in up to 69 cycles, 19 of 24 above 40. |
+| register writes | The register unit testbench found no fault, but a write address is taken while the response of the previous write is still held, and no test checks it, because the specification's rule of one write at a time does not say whether that is allowed. Counter wrap at 2^32 is not tested. |
+| file size | `isz_loss.sv` and `isz_rx_proc.sv` have about 1,190 lines each, and `isz_txn.sv`, `isz_tx_build.sv` and `isz_ctx_slice.sv` 750 to 920, counting declarations, comments and assertions. The first two are well past the 600 lines of logic after which a module is split. |
 | error queue area | The error queue takes an entry from every source in one cycle in four banks of 16 rows, which uses 12 `fakeregfile_32x46` against 2 macros before. |
 | lint | The 256-connection wrapper of the scheduler (`syn/isz_tx_sched_c256.sv`) is not in `make lint`, because Verilator reports the unused upper connection bits of its list and rate-table addresses there. |
 | formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (see `doc/formal.rst`). The context store's lock ownership is not proved. |
-| coverage | Coverage runs in CI from the coverage builds of `make test`. Verilator counts no line or branch inside package functions, so the receive and ACK decisions (`isz_rx_recv`, `isz_rx_ack`), which the receive processor calls as functions, are not measured. The line figure leaves out continuous assignments, and the generated reciprocal table is excluded. No test plan with cover points is written, so only the three cover properties in `rtl/` are checked. |
-| mutants | `make mutants` runs the 28 rows of common, rue, loss, tx_sched, timer_wheel, ctx_store, rx_proc and txn, and M31 is waived. The register rows M02 and M11 are killed by top-level tests but are not in CI, because M02 takes 1,343 s, past the 900 s limit per row. |
+| coverage | Coverage runs in CI from the coverage builds of `make test`. Verilator counts no line or branch inside package functions, so the receive and ACK decisions (`isz_rx_recv`, `isz_rx_ack`), which the receive processor calls as functions, are not measured. The line figure leaves out continuous assignments, and the generated reciprocal table is excluded. Of the 33 cover points of `doc/test_plan.rst`, two are listed there as not hit: a resync that finds a pull waiting for RNR redelivery, and pull data that reaches the retransmit limit while its pull waits. Three points follow only the last connection or command, so they can miss cases. |
+| mutants | `make mutants` runs all 30 rows, and M31 is waived. The register rows M02 and M11 run against the register unit testbench (`dv/unit/regs`), which kills each in under 10 s. |
