@@ -101,9 +101,10 @@ module isz_tx_out (
   logic             arm_room;
   logic [ARM_W-1:0] arm_level;
 
-  isz_fifo #(
-      .T    (arm_t),
-      .DEPTH(ARM_DEPTH)
+  isz_fifo_ram #(
+      .T             (arm_t),
+      .DEPTH         (ARM_DEPTH),
+      .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_arm (
       .clk    (clk),
       .rst_n  (rst_n),
