@@ -25,37 +25,42 @@ module isz_tx_release (
   localparam int SLOT_W = $clog2(DEPTH);
   localparam int LEVEL_W = $clog2(DEPTH + 1);
   localparam int OUT_DEPTH = 2;
-  localparam int OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
 
   // Pick a header this far ahead of its time, which covers the cycles from the compare to the
   // head of the output queue at 400 MHz. The head is checked against now once more before it
   // leaves, so a slower clock only lets it wait there longer.
   localparam int AHEAD_NS = 12;
 
+  // Keep waiting times as their low bits only. A time not yet passed is less than
+  // 2^PACE_AHEAD_W ns ahead, and a time once passed is kept in a flag, so the short compare
+  // never wraps.
+  localparam int WAIT_W = PACE_AHEAD_W + 2;
+
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [DEPTH-1:0] slots_t;
+  typedef logic [WAIT_W-1:0] wait_t;
 
-  typedef struct packed {
-    tx_paced_t paced;
-    slot_t     slot;
-    logic      gap_set;
-    t1_t       gap_at;
-  } staged_t;
+  function automatic logic wait_before_eq(wait_t a, wait_t b);
+    wait_t diff;
+    diff = b - a;
+    return !diff[WAIT_W-1];
+  endfunction
 
-  // Entry state
-  staged_t out_head;
-  staged_t offer;
+  function automatic wait_t wait_later(wait_t a, wait_t b);
+    return wait_before_eq(a, b) ? b : a;
+  endfunction
+
+  // Entry state. The wait time is the due time until a gap is taken, then the later of the
+  // two, or the gap alone when the due time had already passed.
   slots_t slot_valid;
   slots_t slot_picked;
   slots_t slot_behind;
   slots_t slot_followed;
+  slots_t slot_gap_set;
+  slots_t slot_passed;
   slot_t  slot_pred    [DEPTH];
   conn_t  slot_conn    [DEPTH];
-  t1_t    slot_due     [DEPTH];
-  slots_t slot_gap_set;
-  t1_t    slot_gap_at  [DEPTH];
-  slots_t slot_due_ok;
-  slots_t slot_gap_ok;
+  wait_t  slot_wait    [DEPTH];
   slots_t older_than   [DEPTH];
 
   // Pick the lowest free slot for an insert
@@ -78,9 +83,13 @@ module isz_tx_release (
   assign paced_ready = free_any;
 
   // Departure of the header that went on the stream in the previous cycle
-  slot_t  depart_slot;
-  pace_t  depart_interval;
-  slots_t departing;
+  logic      head_ok;
+  slot_t     head_slot;
+  tx_paced_t ram_rdata;
+  slot_t     depart_slot;
+  pace_t     depart_interval;
+  slots_t    departing;
+  wait_t     depart_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) depart_valid <= 1'b0;
@@ -89,13 +98,14 @@ module isz_tx_release (
 
   always_ff @(posedge clk) begin
     if (head_pop) begin
-      depart_slot     <= offer.slot;
-      depart_conn     <= offer.paced.conn;
-      depart_interval <= offer.paced.interval;
+      depart_slot     <= head_slot;
+      depart_conn     <= ram_rdata.conn;
+      depart_interval <= ram_rdata.interval;
     end
   end
 
   assign depart_earliest = now_low + t1_t'(depart_interval);
+  assign depart_wait     = depart_earliest[WAIT_W-1:0];
   assign departing       = depart_valid ? slots_t'(1) << depart_slot : '0;
 
   // Find the youngest entry of the same connection, which the new one waits behind
@@ -116,10 +126,28 @@ module isz_tx_release (
   assign pred_found = |pred_hits;
   assign insert_after_depart = depart_valid && depart_conn == paced_beat.conn;
 
+  // Compare entries with a time a little ahead of now
+  t1_t   now_ahead;
+  wait_t wait_ahead;
+
+  always_ff @(posedge clk) begin
+    now_ahead <= now_low + t1_t'(AHEAD_NS);
+  end
+
+  assign wait_ahead = now_ahead[WAIT_W-1:0];
+
+  // Compare a new due time in full once, because it may lie far in the past
+  logic insert_passed;
+
+  assign insert_passed = t1_before_eq(paced_beat.due, now_ahead);
+
   // Look up the connection's last departure for an entry that waits on nothing in the buffer.
   // A departure in the cycle of the lookup is not yet in the table, so it is taken directly.
   logic    lookup_valid;
   slot_t   lookup_slot;
+  logic    lookup_passed;
+  wait_t   lookup_due;
+  slots_t  lookup_hold;
   logic    gap_bypass;
   t1_t     gap_bypass_earliest;
   depart_t gap_now;
@@ -128,6 +156,8 @@ module isz_tx_release (
   t1_t     gap_ahead;
   // verilator lint_on UNUSEDSIGNAL
   logic    lookup_set;
+  wait_t   lookup_gap;
+  wait_t   lookup_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,6 +171,8 @@ module isz_tx_release (
 
   always_ff @(posedge clk) begin
     lookup_slot         <= insert_slot;
+    lookup_passed       <= insert_passed;
+    lookup_due          <= paced_beat.due[WAIT_W-1:0];
     gap_bypass_earliest <= depart_earliest;
   end
 
@@ -148,27 +180,34 @@ module isz_tx_release (
   assign gap_now    = gap_bypass ? depart_t'{valid: 1'b1, earliest: gap_bypass_earliest} : gap;
   assign gap_ahead  = gap_now.earliest - now_low;
 
-  // A time further ahead than PACE_AHEAD_W bits is left over from long ago and is ignored
-  assign lookup_set = lookup_valid && gap_now.valid && gap_ahead[T1_W-1:PACE_AHEAD_W] == '0;
+  // A time further ahead than PACE_AHEAD_W bits is left over from long ago and is ignored.
+  // A time in the past fails the same test and is ignored as well.
+  assign lookup_set  = lookup_valid && gap_now.valid && gap_ahead[T1_W-1:PACE_AHEAD_W] == '0;
+  assign lookup_gap  = gap_now.earliest[WAIT_W-1:0];
+  assign lookup_wait = lookup_passed ? lookup_gap : wait_later(lookup_due, lookup_gap);
+  assign lookup_hold = lookup_valid ? slots_t'(1) << lookup_slot : '0;
 
-  // Free the entries behind a departure
+  // Free the entry behind a departure and merge its due time with the new gap
   slots_t released;
+  logic   released_passed;
+  wait_t  released_due;
+  wait_t  released_wait;
 
   always_comb begin
+    released_passed = 1'b0;
+    released_due    = '0;
     for (int j = 0; j < DEPTH; j++) begin
       released[j] = depart_valid && slot_valid[j] && slot_behind[j] && slot_pred[j] == depart_slot;
+      released_passed = released_passed | (released[j] & slot_passed[j]);
+      released_due    = released_due | (released[j] ? slot_wait[j] : '0);
     end
   end
 
-  // Compare entries with a time a little ahead of now
-  t1_t    now_ahead;
-
-  always_ff @(posedge clk) begin
-    now_ahead <= now_low + t1_t'(AHEAD_NS);
-  end
+  assign released_wait = released_passed ? depart_wait : wait_later(released_due, depart_wait);
 
   // Pick the oldest entry whose time is near and that waits on no other entry
   logic   pick_room;
+  slots_t wait_due;
   slots_t eligible;
   slots_t pick_hits;
   slot_t  pick_slot;
@@ -177,8 +216,9 @@ module isz_tx_release (
   always_comb begin
     pick_slot = '0;
     for (int j = 0; j < DEPTH; j++) begin
-      eligible[j] = slot_valid[j] && !slot_picked[j] && !slot_behind[j] && slot_due_ok[j] &&
-                    slot_gap_ok[j];
+      wait_due[j] = slot_passed[j] || wait_before_eq(slot_wait[j], wait_ahead);
+      eligible[j] = slot_valid[j] && !slot_picked[j] && !slot_behind[j] && !lookup_hold[j] &&
+                    slot_passed[j];
     end
     for (int j = 0; j < DEPTH; j++) begin
       pick_hits[j] = eligible[j] && (eligible & older_than[j]) == '0;
@@ -196,8 +236,7 @@ module isz_tx_release (
       slot_behind   <= '0;
       slot_followed <= '0;
       slot_gap_set  <= '0;
-      slot_due_ok   <= '0;
-      slot_gap_ok   <= '0;
+      slot_passed   <= '0;
     end else begin
       for (int j = 0; j < DEPTH; j++) begin
         // Leave
@@ -214,7 +253,7 @@ module isz_tx_release (
           slot_picked[j]   <= 1'b0;
           slot_behind[j]   <= pred_found;
           slot_followed[j] <= 1'b0;
-          slot_gap_set[j]  <= insert_after_depart;
+          slot_gap_set[j]  <= 1'b0;
         end
         if (insert && pred_found && pred_slot == slot_t'(j)) slot_followed[j] <= 1'b1;
 
@@ -223,21 +262,16 @@ module isz_tx_release (
           slot_behind[j]  <= 1'b0;
           slot_gap_set[j] <= 1'b1;
         end
-        if (lookup_set && lookup_slot == slot_t'(j)) slot_gap_set[j] <= 1'b1;
+        if (lookup_set && lookup_hold[j]) slot_gap_set[j] <= 1'b1;
 
-        // Compare with now. A new entry is compared from its input and then from the lookup,
-        // and an entry freed by a departure waits a cycle for its new gap.
+        // Compare with now. A new entry is compared in full from its input, a looked-up entry
+        // with its gap as well, and an entry freed by a departure waits a cycle for its new gap.
         if (insert && insert_slot == slot_t'(j)) begin
-          slot_due_ok[j] <= t1_before_eq(paced_beat.due, now_ahead);
-          slot_gap_ok[j] <= 1'b0;
-        end else if (lookup_valid && lookup_slot == slot_t'(j)) begin
-          slot_due_ok[j] <= t1_before_eq(slot_due[j], now_ahead);
-          slot_gap_ok[j] <= lookup_set ? t1_before_eq(gap_now.earliest, now_ahead) :
-              !slot_gap_set[j] || t1_before_eq(slot_gap_at[j], now_ahead);
+          slot_passed[j] <= insert_passed;
+        end else if (lookup_hold[j]) begin
+          slot_passed[j] <= wait_due[j] && (!lookup_set || wait_before_eq(lookup_gap, wait_ahead));
         end else begin
-          slot_due_ok[j] <= t1_before_eq(slot_due[j], now_ahead);
-          slot_gap_ok[j] <= !released[j] &&
-              (!slot_gap_set[j] || t1_before_eq(slot_gap_at[j], now_ahead));
+          slot_passed[j] <= !released[j] && wait_due[j];
         end
       end
     end
@@ -246,21 +280,20 @@ module isz_tx_release (
   always_ff @(posedge clk) begin
     for (int j = 0; j < DEPTH; j++) begin
       if (insert && insert_slot == slot_t'(j)) begin
-        slot_conn[j]   <= paced_beat.conn;
-        slot_due[j]    <= paced_beat.due;
-        slot_pred[j]   <= pred_slot;
-        slot_gap_at[j] <= depart_earliest;
-        older_than[j]  <= slot_valid & ~departing;
+        slot_conn[j]  <= paced_beat.conn;
+        slot_wait[j]  <= paced_beat.due[WAIT_W-1:0];
+        slot_pred[j]  <= pred_slot;
+        older_than[j] <= slot_valid & ~departing;
       end else if (insert) begin
         older_than[j][insert_slot] <= 1'b0;
       end
-      if (released[j]) slot_gap_at[j] <= depart_earliest;
-      if (lookup_set && lookup_slot == slot_t'(j)) slot_gap_at[j] <= gap_now.earliest;
+      if (released[j]) slot_wait[j] <= released_wait;
+      if (lookup_set && lookup_hold[j]) slot_wait[j] <= lookup_wait;
     end
   end
 
-  // Header data
-  tx_paced_t ram_rdata;
+  // Header data, read for the head of the output queue every cycle
+  slot_t next_head_slot;
 
   isz_ram_1r1w #(
       .DEPTH         (DEPTH),
@@ -268,64 +301,83 @@ module isz_tx_release (
       .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_ram (
       .clk  (clk),
-      .re   (pick),
-      .raddr(pick_slot),
+      .re   (1'b1),
+      .raddr(next_head_slot),
       .rdata(ram_rdata),
       .we   (insert),
       .waddr(insert_slot),
       .wdata(paced_beat)
   );
 
-  // Hold picked headers for the stream
-  logic                   read_pending;
-  slot_t                  read_slot;
-  logic                   read_gap_set;
-  t1_t                    read_gap_at;
-  logic                   out_valid;
-  logic                   out_ready;
-  staged_t                fresh;
-  logic                   use_fresh;
-  logic [OUT_LEVEL_W-1:0] out_level;
+  // Hold picked entries for the stream
+  logic  [OUT_DEPTH-1:0] out_valid;
+  slot_t                 out_slot      [OUT_DEPTH];
+  wait_t                 out_wait      [OUT_DEPTH];
+  logic  [OUT_DEPTH-1:0] out_gap_passed;
+  logic  [OUT_DEPTH-1:0] out_gap_now;
+  logic                  pick_gap_passed;
+  wait_t                 pick_wait;
+  wait_t                 wait_now;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) read_pending <= 1'b0;
-    else read_pending <= pick;
-  end
+  assign wait_now  = now_low[WAIT_W-1:0];
+  assign pick_room = !out_valid[OUT_DEPTH-1];
+  assign pick_wait = slot_wait[pick_slot];
+  assign pick_gap_passed = !slot_gap_set[pick_slot];
 
-  always_ff @(posedge clk) begin
-    if (pick) begin
-      read_slot    <= pick_slot;
-      read_gap_set <= slot_gap_set[pick_slot];
-      read_gap_at  <= slot_gap_at[pick_slot];
+  always_comb begin
+    for (int i = 0; i < OUT_DEPTH; i++) begin
+      out_gap_now[i] = out_gap_passed[i] || wait_before_eq(out_wait[i], wait_now);
     end
   end
 
-  assign pick_room = 32'(out_level) + 32'(read_pending) < OUT_DEPTH;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= '0;
+    end else begin
+      if (head_pop) begin
+        out_valid[0] <= out_valid[1] || pick;
+        out_valid[1] <= out_valid[1] && pick;
+      end else if (pick) begin
+        out_valid[0] <= 1'b1;
+        out_valid[1] <= out_valid[0];
+      end
+    end
+  end
 
-  // Offer a header straight from the RAM when the output queue is empty
-  assign fresh = '{paced: ram_rdata, slot: read_slot, gap_set: read_gap_set, gap_at: read_gap_at};
-  assign use_fresh = read_pending && !out_valid;
-  assign offer = use_fresh ? fresh : out_head;
+  // Keep a passed gap in a flag while an entry waits for the stream
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < OUT_DEPTH; i++) out_gap_passed[i] <= out_gap_now[i];
+    if (head_pop) begin
+      out_slot[0]       <= out_valid[1] ? out_slot[1] : pick_slot;
+      out_wait[0]       <= out_valid[1] ? out_wait[1] : pick_wait;
+      out_gap_passed[0] <= out_valid[1] ? out_gap_now[1] : pick_gap_passed;
+      out_slot[1]       <= pick_slot;
+      out_wait[1]       <= pick_wait;
+      out_gap_passed[1] <= pick_gap_passed;
+    end else if (pick) begin
+      if (!out_valid[0]) begin
+        out_slot[0]       <= pick_slot;
+        out_wait[0]       <= pick_wait;
+        out_gap_passed[0] <= pick_gap_passed;
+      end else begin
+        out_slot[1]       <= pick_slot;
+        out_wait[1]       <= pick_wait;
+        out_gap_passed[1] <= pick_gap_passed;
+      end
+    end
+  end
 
-  isz_fifo #(
-      .T    (staged_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(read_pending && !(use_fresh && head_pop)),
-      .s_ready(out_ready),
-      .s_data (fresh),
-      .m_valid(out_valid),
-      .m_ready(head_pop && !use_fresh),
-      .m_data (out_head),
-      .level  (out_level)
-  );
+  // Address the RAM with the slot that heads the queue in the next cycle
+  always_comb begin
+    if (head_pop) next_head_slot = out_valid[1] ? out_slot[1] : pick_slot;
+    else next_head_slot = out_valid[0] ? out_slot[0] : pick_slot;
+  end
 
   // Offer the head only once its time and the connection's interval have passed
-  assign head_valid = (out_valid || read_pending) && t1_before_eq(offer.paced.due, now_low) &&
-                      (!offer.gap_set || t1_before_eq(offer.gap_at, now_low));
-  assign head       = offer.paced;
+  assign head_slot  = out_slot[0];
+  assign head_ok    = t1_before_eq(ram_rdata.due, now_low) && out_gap_now[0];
+  assign head_valid = out_valid[0] && head_ok;
+  assign head       = ram_rdata;
 
   // Count entries until their departure
   always_ff @(posedge clk or negedge rst_n) begin
@@ -342,6 +394,9 @@ module isz_tx_release (
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   slots_t same_conn_older;
+  t1_t    paced_ahead;
+
+  assign paced_ahead = paced_beat.due - now_low;
 
   always_comb begin
     for (int j = 0; j < DEPTH; j++) begin
@@ -363,15 +418,22 @@ module isz_tx_release (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_pop |-> head_valid);
 
   a_pop_after_gap :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_pop |-> out_gap_now[0]);
+
+  a_due_near :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      head_pop |-> !offer.gap_set || t1_before_eq(offer.gap_at, now_low));
+      paced_valid |-> insert_passed || paced_ahead < t1_t'(1 << PACE_AHEAD_W));
 
   a_pick_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pick |-> same_conn_older == '0);
 
-  a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_pending |-> out_ready);
+  a_pop_of_queued :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_pop |-> out_valid[0]);
+
+  a_head_picked :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      out_valid[0] |-> slot_valid[head_slot] && slot_picked[head_slot]);
 
   a_depart_of_valid :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
