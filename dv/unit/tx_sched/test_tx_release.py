@@ -58,6 +58,7 @@ class Bench:
         self.inserted = 0
         self.ready_rate = 1.0
         self.late = []
+        self.late_of = {}
         self.order = {}
         self.errors = []
 
@@ -130,7 +131,7 @@ class Bench:
         if not t1_before_eq(head["due"], leave):
             self.fail(f"conn {conn}: header {head['ident']} left at {leave} ns, before its "
                       f"pacing time {head['due']} ns")
-        start = head["due"]
+        start = leave - (leave - head["due"]) % T1_MOD
         if conn in self.last_depart:
             earliest = self.last_depart[conn] + self.sent[conn]
             if leave < earliest:
@@ -138,6 +139,7 @@ class Bench:
                           f"{earliest - leave} ns inside the previous header's interval")
             start = max(start, earliest)
         self.late.append(leave - start)
+        self.late_of[head["ident"]] = leave - start
         self.last_depart[conn] = leave
         self.sent[conn] = head["interval"]
 
@@ -228,6 +230,32 @@ async def old_departure(dut):
     bench.add(5, bench.now + 30, 100)
     await bench.drain()
     bench.finish("old_departure", late_limit=LATE_NS)
+
+
+@cocotb.test()
+async def stale_due(dut):
+    """Headers due long ago still wait for the interval of the header ahead of them."""
+    bench = Bench(dut, seed=15)
+    await bench.start()
+    await bench.run(4)
+
+    # Queue three headers of one connection due a second ago behind a 900 ns interval
+    past = bench.now - (1 << 30)
+    for _ in range(3):
+        bench.add(9, past, 900)
+    bench.add(10, bench.now + 3000, 0)
+    bench.add(10, past, 0)
+    cocotb.log.info("stale due: three headers of connection 9 due 2^30 ns ago, 900 ns apart")
+    await bench.drain()
+
+    # Judge lateness only after an interval, because the first header is late by its age
+    for ident in (2, 3, 5):
+        late = bench.late_of.get(ident)
+        cocotb.log.info("stale due: header %d left %s ns after its interval", ident, late)
+        if late is None or late > LATE_NS:
+            bench.fail(f"stale due: header {ident} left {late} ns after its interval, "
+                       f"limit {LATE_NS} ns")
+    bench.finish("stale_due")
 
 
 def test_tx_release():
