@@ -39,13 +39,18 @@ module isz_tx_out (
   import isz_pkg::*;
   import isz_tx_pkg::*;
 
-  localparam int DIRECT_W = $clog2(DIRECT_DEPTH + 1);
+  // Give the direct queue one more place for the beat that waits as the stream's spare. The
+  // RAM queues are sized to a power of two, so a pointer is in range from the first clock edge,
+  // and the reservations keep their use to the limits below.
+  localparam int DIRECT_SPACE = 2 ** $clog2(DIRECT_DEPTH + 1);
+  localparam int DIRECT_W = $clog2(DIRECT_SPACE + 1);
   localparam int RELEASE_W = $clog2(RELEASE_DEPTH + 1);
   // Leave room past the events in flight for arms that wait on the timer wheel. The wheel takes
   // arms only between its own steps, and a full queue stalls every data reservation.
   localparam int ARM_SPARE = 8;
   localparam int ARM_DEPTH = isz_tx_pkg::EVENTS + ARM_SPARE;
-  localparam int ARM_W = $clog2(ARM_DEPTH + 1);
+  localparam int ARM_SPACE = 2 ** $clog2(ARM_DEPTH);
+  localparam int ARM_W = $clog2(ARM_SPACE + 1);
   localparam int COUNT_W = 8;
 
   // Direct queue and release buffer
@@ -54,6 +59,7 @@ module isz_tx_out (
   tx_beat_t                  direct_head;
   logic      [ DIRECT_W-1:0] direct_level;
   logic                      direct_pop;
+  logic                      direct_take;
   logic                      release_ready;
   logic                      release_head_valid;
   // The connection and interval of release_head are used inside the release buffer only
@@ -65,7 +71,7 @@ module isz_tx_out (
 
   isz_fifo_ram #(
       .T             (tx_beat_t),
-      .DEPTH         (DIRECT_DEPTH),
+      .DEPTH         (DIRECT_SPACE),
       .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_direct (
       .clk    (clk),
@@ -103,7 +109,7 @@ module isz_tx_out (
 
   isz_fifo_ram #(
       .T             (arm_t),
-      .DEPTH         (ARM_DEPTH),
+      .DEPTH         (ARM_SPACE),
       .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_arm (
       .clk    (clk),
@@ -146,7 +152,10 @@ module isz_tx_out (
     end
   end
 
-  assign direct_used = COUNT_W'(direct_level) + direct_promised;
+  // Count the stream's spare as gone from the direct queue
+  logic spare_valid;
+
+  assign direct_used = COUNT_W'(direct_level) - COUNT_W'(spare_valid) + direct_promised;
   assign release_used = COUNT_W'(release_level) + release_promised;
   assign can_reserve_ack = direct_used + COUNT_W'(2) <= COUNT_W'(DIRECT_DEPTH);
   assign arm_used = COUNT_W'(arm_level) + arm_promised;
@@ -160,6 +169,8 @@ module isz_tx_out (
   logic     pick_release;
   logic     out_valid;
   logic     out_ready;
+  logic     out_push;
+  logic     out_load;
   tx_beat_t out_beat;
   tx_beat_t stream_beat;
 
@@ -168,29 +179,38 @@ module isz_tx_out (
   assign release_due = release_head_valid && (!tx_tvalid || tx_tready);
   assign pick_release = !in_packet && release_due;
   assign out_valid = pick_release || direct_head_valid;
-  assign out_beat = pick_release ?
-      '{data: release_head.data, last: 1'b1, user: release_head.user}
-      : direct_head;
   assign release_pop = pick_release && out_ready;
-  assign direct_pop = !pick_release && direct_head_valid && out_ready;
+  assign direct_take = !pick_release && direct_head_valid && out_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_packet <= 1'b0;
-    else if (direct_pop) in_packet <= !direct_head.last;
+    else if (direct_take) in_packet <= !direct_head.last;
   end
 
-  isz_skid #(
-      .T(tx_beat_t)
-  ) u_stream (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(out_valid),
-      .s_ready(out_ready),
-      .s_data (out_beat),
-      .m_valid(tx_tvalid),
-      .m_ready(tx_tready),
-      .m_data (stream_beat)
-  );
+  // Stream register with one spare. A direct beat taken while the stream stalls stays at the
+  // head of the direct queue as the spare, so its data is held there and not copied.
+  assign out_push = out_valid && out_ready;
+  assign out_load = !tx_tvalid || tx_tready;
+  assign out_beat = release_pop ?
+      '{data: release_head.data, last: 1'b1, user: release_head.user}
+      : direct_head;
+  assign direct_pop = out_load && (spare_valid || direct_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_tvalid   <= 1'b0;
+      spare_valid <= 1'b0;
+      out_ready   <= 1'b0;
+    end else begin
+      if (out_load) tx_tvalid <= spare_valid || out_push;
+      spare_valid <= !out_load && (spare_valid || out_push);
+      out_ready   <= !(!out_load && (spare_valid || out_push));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load && (spare_valid || out_push)) stream_beat <= out_beat;
+  end
 
   assign tx_tdata = stream_beat.data;
   assign tx_tlast = stream_beat.last;
@@ -231,6 +251,14 @@ module isz_tx_out (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) release_pop |-> t1_before_eq(
       release_head.due, now[T1_W-1:0]
   ));
+
+  a_spare_is_direct :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      spare_valid |-> direct_head_valid && !out_ready);
+
+  a_spare_from_direct :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      out_push && !out_load |-> direct_take);
 
   a_stream_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
