@@ -651,12 +651,12 @@ KNOWN_ISSUES = {
                        "to about 170 us, windows fall below one packet, and the drain's watchdog "
                        "finds 11 transactions on a:352, b:563 and b:611 waiting on pacing "
                        "intervals of 215 to 434 us, longer than its 41,000 cycles",
-    "test_pacing": "50.2 % of gaps within 64 ns of the pacing interval (p99 2,577 ns late), "
-                   "none early. Headers leave within 42 ns of their T1, so the decisions are "
-                   "late. ACKs wait up to 2,407 cycles at the receive port, because every BACK "
-                   "and EACK reserves a place in the receive timer queue and the wheel is kept "
-                   "busy by the retransmit arms for now that stand in for skipped follow-ups. "
-                   "With those skips left to the retransmit timer as before, 79.8 % (p99 1,289 ns)",
+    "test_pacing": "37.4 % of gaps within 64 ns of the pacing interval (median 646 ns, p99 "
+                   "3,229 ns late), none early. Headers leave the release buffer within 42 ns "
+                   "of their T1, so the decisions are late. ACKs wait at the receive port "
+                   "because every BACK and EACK reserves a place in the receive timer queue and "
+                   "the wheel is kept busy by the retransmit arms for now that stand in for "
+                   "skipped follow-ups",
     "test_ack_to_decision": "at full load a data-window ACK reaches the next push in 67 to 845 "
                             "cycles port to port, two more get none within 1,000 cycles, and the "
                             "congestion-window probe's window falls to 2 packets with 3 in "
