@@ -103,7 +103,7 @@ configuration struct.
 | The same for four ACKs on consecutive cycles, each opening a window by 8 | 40 | 29 to 69, 19 of 24 above 40 | `make test` (dv/top/test_findings.py) |
 | The same with one other connection pair busy: window, in flight, cwnd cases | 40 | up to 116, 112 and 139 | `make test` (dv/top/test_targets.py) |
 | Pull data through the receive processor | one per cycle at peak | 64 in 64 cycles | `make test` (dv/unit/rx_proc) |
-| Standard cells of the 256-connection build | 400,000, and 60,000 per unit | 336,595 and 984 macros (context store 60,703, transaction sublayer 55,988, receive processor 55,921, scheduler 52,068, every other unit under 33,000) | `make synth` |
+| Standard cells of the 256-connection build | 400,000, and 60,000 per unit | about 350,400 and 990 macros (context store 62,186, scheduler 59,436 synthesized on its own, transaction sublayer 57,151, receive processor 56,385, every other unit under 33,000) | `make synth` |
 | Layout of the 256-connection units | every net routed, no DRC violation, no negative slack at WC and BC | not met, see `syn/README.rst` (registers fail global routing, timer wheel and rate port did not finish routing) | `make pnr` |
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 82 s | `make model` |
 | Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port, a passing port and views, 3 acquires per run | no error, bounded grant | 1,566,330 states, 20 s on a loaded machine, every grant within 15 cycles | `make model` |
@@ -123,7 +123,7 @@ Each line is a feature not yet built, a failing test or a missed target.
 Failing tests are marked as known issues in the `KNOWN_ISSUES` table of their
 module and do not fail `make test`.
 
-| area | issue |
+| area | The 256-connection build is about 350,400 standard cells (`make synth`, with the scheduler's figure from its own run after its cut), under 400,000. The context store is 62,186, over its 60,000, because three ports (receive, transmit, configuration) see the whole context, five ports keep release buffers, and the transmit port's passing grant pick added about 1,500. The scheduler is 59,436, 564 under its budget. The context is 1,843 bits against a budget of about 1,300. The 2,048-connection build was not synthesized again after these changes. |
 |---|---|
 | throughput target | `test_throughput` fails: 0.175 and 0.172 TX, 0.166 and 0.158 RX packets per cycle over the 200,000-cycle window against 0.25, falling from about 0.235 in its first 10,000 cycles. Loss recovery serves one walk at a time, 0.047 a cycle at about 21 cycles each. Its follow-up queue is full in 98 % of cycles, so headers that need a follow-up place hold the receive port (stalled in 84 % of cycles), and retransmit-timer fires wait at the timer wheel's output in 93 % of cycles, so ACK-timer and retransmit-timer fires were seen 32 and 50 us after their deadlines. The receive backlog raises RTT samples to about 170 us and windows fall below one packet. In the drain, 11 transactions on a:352, b:563 and b:611 wait on pacing intervals of 215 to 434 us, longer than the watchdog's 41,000 cycles. They are paced, not stranded: scheduler membership, `tx_blocked`, the pool-wait lists and the retransmit timer were traced for each of them. ACKs that answer NACK queries echo an old T1, so the RTT estimate keeps rising while a connection is idle. An earlier run stopped at 800,660 ns on the scheduler assertion `a_claim_from_data_list`, which these runs did not reach. |
 | pacing target | `test_pacing` fails: 37.4 % of paced pushes within 64 ns of their pacing time, p99 3,229 ns late, none early (81.1 % and 1,097 ns before this round of changes). The release buffer change alone gave 50.2 %, and the figure fell to 37.4 % with the merges that followed it (grants that pass, the tail-loss probe, the resync changes), whose share was not measured one by one. Headers leave the release buffer within 42 ns of their T1, so the lateness comes from late decisions. Every BACK and EACK now reserves a place in the receive processor's timer queue, and a skipped ACK follow-up arms the retransmit timer for now. Those arms keep the timer wheel busy with fires, so ACKs wait up to 2,407 cycles at the receive port (at most 7 with the earlier skips). The same build with skips that leave the walk to the retransmit timer, as before this round, reaches 79.8 % (p99 1,289 ns). Its remaining late gaps are also late decisions, whose cause was not traced. |
@@ -133,6 +133,7 @@ module and do not fail `make test`.
 | timer arms | Every timer request carries an order stamp taken when it is queued, and the wheel takes the oldest of its four sources first, so an arm and a cancel of one timer reach it in the order of the locks they were decided under (`dv/unit/timer_wheel` `test_arm_order`). That each unit queues its request before it releases its lock was checked by reading the RTL, not by an assertion, and the order test models the four queues rather than the real units. An immediate arm can still be pushed back by an arm for a later deadline decided under a later lock, which delays the walk to that deadline. The stamp merge and the two-bit pool-wait membership have not been synthesized or timed. |
 | RNR retry receipt | Found by reading the RTL: a receipt overwritten by another PSN's before loss recovery reaches an attempt-n descriptor leaves that descriptor to be resent until the peer reports the PSN acknowledged, and an order-wait NACK for a copy already on the retransmit list does not hold it. `test_rnr_receipts_of_two_psns_second_retry_lost` (`dv/top/test_findings.py`) answers two PSNs with RNR 11 cycles apart and loses the second retry on 7 connections, and passes, so the exact interleaving has not been reached in simulation. |
 | loss recovery, read | Pull data on the retransmit list that the peer reports received is freed only after its resend, because the send-order walk frees its TTT entry, and a follow-up looks at no more than eight entries of the retransmit list. |
+| probe wakes | When the newest packet has reached `retx_limit`, loss recovery still marks a probe due every `probe_min_ns` and wakes the scheduler, which then sends nothing, so a connection that gives up costs a walk and an empty transmit event every probe interval until the retransmit timeout ends it. |
 | lost-NACK query | While the peer's acknowledged base trails, a resend arms the shared retransmit timer for `rto_min_ns` after it leaves, and that deadline replaces the lost-NACK time until the timer fires. A NACK query can therefore come up to `rto_min_ns` late. No test measures the query time. |
 | area | The 256-connection build is 336,595 standard cells (`make synth`), under 400,000. The context store is 60,703, over its 60,000, because three ports (receive, transmit, configuration) see the whole context and five ports keep release buffers. The context is 1,843 bits against a budget of about 1,300. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver (worst -24,064.89 ps on a RAM write mask in the receive processor at 256 connections). With those drivers disabled the worst slack is +136.20 ps at 256 connections and +153.16 ps at 2,048. Hold, the BC corner and placed timing have not run on the transport. |
@@ -146,4 +147,4 @@ module and do not fail `make test`.
 | lint | The 256-connection wrapper of the scheduler (`syn/isz_tx_sched_c256.sv`) is not in `make lint`, because Verilator reports the unused upper connection bits of its list and rate-table addresses there. |
 | formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (see `doc/formal.rst`). The context store's lock ownership is not proved. |
 | coverage | Coverage runs in CI from the coverage builds of `make test`. Verilator counts no line or branch inside package functions, so the receive and ACK decisions (`isz_rx_recv`, `isz_rx_ack`), which the receive processor calls as functions, are not measured. The line figure leaves out continuous assignments, and the generated reciprocal table is excluded. Of the 33 cover points of `doc/test_plan.rst`, two are listed there as not hit: a resync that finds a pull waiting for RNR redelivery, and pull data that reaches the retransmit limit while its pull waits. Three points follow only the last connection or command, so they can miss cases. |
-| mutants | `make mutants` runs all 30 rows, and M31 is waived. The register rows M02 and M11 run against the register unit testbench (`dv/unit/regs`), which kills each in under 10 s. |
+| mutants | `make mutants` runs all 30 rows, and M31 is waived. The register rows M02 and M11 run against the register unit testbench (`dv/unit/regs`), which kills each in under 10 s. The line of M05 was rewritten when the scheduler was cut down, so the row left the table and M33 was drawn in its place. |
