@@ -688,9 +688,12 @@ async def test_psn_wrap_edge_loss(dut):
     a_req = lay.SEQ_MOD - lay.REQ_WINDOW
     b_data = lay.SEQ_MOD - 40
     await env.connect(A_CONN, B_CONN, ordered=False, a_psns=(a_data, a_req), b_psns=(b_data, 0))
+    # Keep each edge hole open for 8 us, so the data window fills before RACK resends the lost
+    # copy. With the 4 us default the fill has under 200 ns to spare.
     for name in env.names:
         await env.regs[name].write_ok(reg.RTO_MIN, 8000)
         await env.regs[name].write_ok(reg.PROBE_MIN, 5000)
+        await env.regs[name].write_ok(reg.REORDER_WINDOW, 8000)
     a, b = (await env.regs["a"].read_connection(A_CONN),
             await env.regs["b"].read_connection(B_CONN))
     env.model.check((a["next_psn"], a["next_req_psn"], a["rcv_base"]) == (a_data, a_req, b_data),

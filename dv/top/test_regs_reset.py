@@ -604,7 +604,9 @@ async def test_error_queue_order(dut):
     env = await start_pair(dut, seed=1301)
     model = env.model
     rng = random.Random(1301)
-    env.watchdog_cycles = 100_000
+    # Allow the longest gap the retransmit timeout allows: with no RTT sample only the timeout
+    # resends, and it backs off to 64 x rto_min (256 us at QUICK) before the first give-up
+    env.watchdog_cycles = 200_000
     pairs = connection_pairs(4, lambda index: index == 1)
     await env.connect_many(pairs)
     await program(env, "a", QUICK)
