@@ -178,12 +178,6 @@ failing.
 
    * - Point
      - Reason
-   * - ``cover_resync_rnr_pull``
-     - The one test aimed at it,
-       ``test_findings.py::test_resync_closes_rnr_pull_behind_blocker``, is
-       itself a known issue. Its resyncs were taken as duplicates, and the
-       pull was redelivered when its RNR timer fired, so no resync found a
-       pull waiting for redelivery.
    * - ``cover_resync_pull_data``
      - No top-level test makes pull data reach the retransmit limit while
        its pull still waits. ``test_review.py::test_pull_data_resync_after_reuse``
@@ -210,6 +204,13 @@ known issues of the test suite (``test_cache_thrash_no_probe``,
 and the other two are the known issues above. The line and branch figures of
 this run (95.7 % of lines, 95.0 % of branches) leave out the unit tests and
 are not the target figures.
+
+A resync below the request base was later made to close a waiting pull.
+In the CI run that followed (``make -k lint elab test formal mutants coverage
+TEST_COVERAGE=1``), 32 of the 33 points were hit, ``cover_resync_rnr_pull``
+twice (by ``test_resync_closes_rnr_pull_behind_blocker`` and
+``test_teardown_with_closed_pull_on_rnr_queue``), and only
+``cover_resync_pull_data`` was not. The table below is from the first run.
 
 The run left out the full-size builds (``test_hazard.py::test_hazard_full``,
 ``test_top.py::test_top_full`` and ``test_targets.py``), the register and

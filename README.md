@@ -108,8 +108,8 @@ configuration struct.
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 82 s | `make model` |
 | Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port, a passing port and views, 3 acquires per run | no error, bounded grant | 1,566,330 states, 20 s on a loaded machine, every grant within 15 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs | `make formal` |
-| Mutant rows of common, rue, loss, tx_sched, timer_wheel, ctx_store, rx_proc and txn | every row killed or proved equivalent, at most two waived | 26 killed, 1 equivalent (M10, eqy), 1 waived (M31) | `make mutants` |
-| Line and branch coverage of the RTL, from the coverage builds of the CI test run | 90 % each | 97.6 % of lines, 97.7 % of branches, 3 of 3 cover properties hit; the receive and ACK decision packages are not measured | `make test coverage TEST_COVERAGE=1` |
+| Mutant rows of every unit | every row killed or proved equivalent, at most two waived | 28 killed, 1 equivalent (M10, eqy), 1 waived (M31), before M05 left the table; M33, drawn in its place, killed | `make mutants` |
+| Line and branch coverage of the RTL, from the coverage builds of the CI test run | 90 % each, and the test plan's cover points | 97.7 % of lines, 97.7 % of branches, 32 of the 33 cover points of `doc/test_plan.rst` hit (the other a listed known issue); the receive and ACK decision packages are not measured | `make test coverage TEST_COVERAGE=1` |
 
 What each model leaves out is listed in `doc/models.rst`. The protocol model
 has one initiator and one target on one connection, a fault budget of two
@@ -147,5 +147,5 @@ module and do not fail `make test`.
 | error queue area | The error queue takes an entry from every source in one cycle in four banks of 16 rows, which uses 12 `fakeregfile_32x46` against 2 macros before. |
 | lint | The 256-connection wrapper of the scheduler (`syn/isz_tx_sched_c256.sv`) is not in `make lint`, because Verilator reports the unused upper connection bits of its list and rate-table addresses there. |
 | formal | `make formal` proves the FIFO, skid buffer, free list and arbiter at small sizes only (see `doc/formal.rst`). The context store's lock ownership is not proved. |
-| coverage | Coverage runs in CI from the coverage builds of `make test`. Verilator counts no line or branch inside package functions, so the receive and ACK decisions (`isz_rx_recv`, `isz_rx_ack`), which the receive processor calls as functions, are not measured. The line figure leaves out continuous assignments, and the generated reciprocal table is excluded. Of the 33 cover points of `doc/test_plan.rst`, two are listed there as not hit: a resync that finds a pull waiting for RNR redelivery, and pull data that reaches the retransmit limit while its pull waits. Three points follow only the last connection or command, so they can miss cases. |
+| coverage | Coverage runs in CI from the coverage builds of `make test`. Verilator counts no line or branch inside package functions, so the receive and ACK decisions (`isz_rx_recv`, `isz_rx_ack`), which the receive processor calls as functions, are not measured. The line figure leaves out continuous assignments, and the generated reciprocal table is excluded. Of the 33 cover points of `doc/test_plan.rst`, one is listed there as not hit: pull data that reaches the retransmit limit while its pull waits, which no top-level test makes. Three points follow only the last connection or command, so they can miss cases. |
 | mutants | `make mutants` runs all 30 rows, and M31 is waived. The register rows M02 and M11 run against the register unit testbench (`dv/unit/regs`), which kills each in under 10 s. The line of M05 was rewritten when the scheduler was cut down, so the row left the table and M33 was drawn in its place. |
