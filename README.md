@@ -129,7 +129,7 @@ module and do not fail `make test`.
 | pacing target | `test_pacing` fails: 37.4 % of paced pushes within 64 ns of their pacing time, p99 3,229 ns late, none early (81.1 % and 1,097 ns before this round of changes). The release buffer change alone gave 50.2 %, and the figure fell to 37.4 % with the merges that followed it (grants that pass, the tail-loss probe, the resync changes), whose share was not measured one by one. Headers leave the release buffer within 42 ns of their T1, so the lateness comes from late decisions. Every BACK and EACK now reserves a place in the receive processor's timer queue, and a skipped ACK follow-up arms the retransmit timer for now. Those arms keep the timer wheel busy with fires, so ACKs wait up to 2,407 cycles at the receive port (at most 7 with the earlier skips). The same build with skips that leave the walk to the retransmit timer, as before this round, reaches 79.8 % (p99 1,289 ns). Its remaining late gaps are also late decisions, whose cause was not traced. |
 | ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail: up to 845 cycles at full load, with some pushes not sent within 1,000 cycles, and up to 116 (window), 112 (in flight) and 139 (cwnd) cycles with one other pair busy. In one case three pushes were in flight with a window of two packets. Grants to the transmit port now pass its older acquires of held connections, but the receive port still grants in its request order, so an ACK's acquire waits up to 95 cycles behind that port's acquire of a busy connection. Timer walks hold a connection for up to 44 cycles, against the 8-cycle bound. |
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
-| cache thrash | `test_cache_thrash_no_probe` (`dv/top/test_hazard.py`) fails at 256 connections. The network swaps two pull requests of the ordered connection b:20 while an earlier push is still on its way, so A holds the later request and refuses the earlier one with `NK_ORDER_WAIT`. As specified, B resends the refused copy `rto_min_ns` after the NACK, and the test sets that to 1 ms, so the pulls wait past the 41,000-cycle watchdog and the resend fails the check that nothing is resent. With the watchdog raised past 1 ms the run ends at cycle 428,457 with that one resend, and every other check passes. The RTL follows the specification here (`test_order_wait_pull_hold` checks the refusal and the hold), and the test's expectation is still open. |
+| cache thrash | `test_cache_thrash_no_probe` (`dv/top/test_hazard.py`) failed at 256 connections, and passed at both sizes in the last CI run, after the transmit port's grants began to pass, which moved the packet timing. It stays listed, because the failure returns whenever the network swaps two pull requests as follows. The network swaps two pull requests of the ordered connection b:20 while an earlier push is still on its way, so A holds the later request and refuses the earlier one with `NK_ORDER_WAIT`. As specified, B resends the refused copy `rto_min_ns` after the NACK, and the test sets that to 1 ms, so the pulls wait past the 41,000-cycle watchdog and the resend fails the check that nothing is resent. With the watchdog raised past 1 ms the run ends at cycle 428,457 with that one resend, and every other check passes. The RTL follows the specification here (`test_order_wait_pull_hold` checks the refusal and the hold), and the test's expectation is still open. |
 | timer arms | Every timer request carries an order stamp taken when it is queued, and the wheel takes the oldest of its four sources first, so an arm and a cancel of one timer reach it in the order of the locks they were decided under (`dv/unit/timer_wheel` `test_arm_order`). That each unit queues its request before it releases its lock was checked by reading the RTL, not by an assertion, and the order test models the four queues rather than the real units. An immediate arm can still be pushed back by an arm for a later deadline decided under a later lock, which delays the walk to that deadline. The stamp merge and the two-bit pool-wait membership have not been synthesized or timed. |
 | RNR retry receipt | Found by reading the RTL: a receipt overwritten by another PSN's before loss recovery reaches an attempt-n descriptor leaves that descriptor to be resent until the peer reports the PSN acknowledged, and an order-wait NACK for a copy already on the retransmit list does not hold it. `test_rnr_receipts_of_two_psns_second_retry_lost` (`dv/top/test_findings.py`) answers two PSNs with RNR 11 cycles apart and loses the second retry on 7 connections, and passes, so the exact interleaving has not been reached in simulation. |
 | loss recovery, read | Pull data on the retransmit list that the peer reports received is freed only after its resend, because the send-order walk frees its TTT entry, and a follow-up looks at no more than eight entries of the retransmit list. |
