@@ -1,0 +1,394 @@
+"""Initiator recovery against a scripted peer"""
+
+import sys
+import warnings
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path[:0] = [str(HERE), str(HERE.parent)]
+
+import cocotb  # noqa: E402
+from cocotb.triggers import ClockCycles  # noqa: E402
+
+from model import layouts as lay  # noqa: E402
+from model import registers as reg  # noqa: E402
+from model import rue_ref  # noqa: E402
+from model.transport import Delivery  # noqa: E402
+
+from env.agents import make_packet  # noqa: E402
+from env.environment import START_NS, Environment  # noqa: E402
+from env.harness import run_harness  # noqa: E402
+from test_findings import FREE_MARGIN, TxWatch, set_params  # noqa: E402
+from test_lossy import Peer  # noqa: E402
+from test_review import RxWatch, wait_state, wait_until  # noqa: E402
+from test_top import CFG  # noqa: E402
+
+warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
+
+CYCLE_NS = 2.5
+
+# Largest value of the 24-bit time parameters and of RETX_LIMIT, from the register table
+PARAM_MAX = 0xFFFFFF
+RETX_LIMIT_MAX = 15
+
+# Cycles within which an event that the specification ties to an arrival must show
+PROMPT_CYCLES = 400
+
+# Lateness allowed on a timer-driven resend: wheel lateness, the walk and the scheduler
+TIMER_SLACK_NS = 1000
+
+
+# Shared steps
+
+
+def since(later, earlier):
+    """Nanoseconds from one 32-bit time to a later one."""
+    return (later - earlier) % lay.TIME_MOD
+
+
+async def start(dut, seed, start_ns=START_NS):
+    env = Environment(dut, CFG, seed, pair=False)
+    await env.start(start_ns)
+
+    # The peer goes silent on purpose for tens of microseconds
+    env.watchdog_cycles = 1_000_000
+    env.tx_watch = TxWatch(env)
+    return env, RxWatch(env)
+
+
+async def connect(env, conn, **congestion):
+    """Set up a connection whose far end the test plays."""
+    peer_id = 0x100 + conn
+    env.model_set_up("u", conn, peer_id, False, "peer")
+    env.wire.forget_flow("peer", peer_id)
+    env.model.set_up("peer", peer_id, conn, False, "u")
+    await env.regs["u"].set_up(conn, peer_id, False, **congestion)
+    cocotb.log.info("connection %d set up with peer %#x", conn, peer_id)
+    return Peer(env, conn, peer_id)
+
+
+def sent(env, conn, ptype, psn=None, after=None):
+    """Packets the block sent on a connection, as (packet, cycle)."""
+    return [(p, cycle) for name, p, cycle in env.tx_watch.sent
+            if p.ptype == ptype and p.header.src_conn == conn
+            and (psn is None or p.header.psn == psn) and (after is None or cycle > after)]
+
+
+async def push(env, peer, count, length=256):
+    """Request pushes and wait until each first copy has left; returns their (packet, cycle)."""
+    before = len(sent(env, peer.conn, lay.PT_PUSH))
+    for _ in range(count):
+        env.initiator("u").add(peer.conn, lay.OP_PUSH, length, env.rng.getrandbits(48))
+    await wait_until(env, lambda: len(sent(env, peer.conn, lay.PT_PUSH)) >= before + count, 20_000,
+                     f"{count} pushes on connection {peer.conn}", step=5)
+    pushes = sent(env, peer.conn, lay.PT_PUSH)[before:before + count]
+    cocotb.log.info("pushes of PSNs %s left at cycles %s", [p.header.psn for p, _ in pushes],
+                    [cycle for _, cycle in pushes])
+    return pushes
+
+
+def txn_of(env, peer, packet):
+    return env.model.initiator_txn("u", peer.conn, packet.header.rsn)
+
+
+def delivered(env, peer, packet, retry=0):
+    """Record in the model that the peer's ULP took this copy, as the test is that ULP."""
+    txn = txn_of(env, peer, packet)
+    txn.deliveries.append(Delivery(env.loop.cycle, env.loop.now_ns(), retry, 0, 0,
+                                   packet.header.psn))
+    return txn
+
+
+def succeeds(env, peer, packet):
+    """Expect success for a push that the peer will acknowledge."""
+    txn = txn_of(env, peer, packet)
+    txn.expected = (lay.ST_SUCCESS, 0, txn.length)
+    return txn
+
+
+async def wait_completed(env, txns, text, limit_cycles=4000):
+    await wait_until(env, lambda: all(t.completion is not None for t in txns), limit_cycles,
+                     f"completion of {text}")
+
+
+def ack(peer, rcv_base, ack_base, echo_t1, rcv_bitmap=0, ack_bitmap=0, receipt=None, req_base=0):
+    """A BACK, or an EACK when a bitmap is set, from the peer."""
+    retry = {}
+    if receipt is not None:
+        retry = dict(retry_valid=1, retry_psn=receipt[0], retry_attempt=receipt[1])
+    ptype = lay.PT_EACK if rcv_bitmap or ack_bitmap else lay.PT_BACK
+    beats = [lay.HDR_ACK.pack(ptype=ptype, dst_conn=peer.conn, src_conn=peer.peer_id,
+                              rcv_base=rcv_base % lay.SEQ_MOD, ack_base=ack_base % lay.SEQ_MOD,
+                              req_base=req_base, echo_t1=echo_t1, **retry)]
+    if ptype == lay.PT_EACK:
+        beats.append(lay.HDR_EACK_EXT.pack(rcv_bitmap=rcv_bitmap, ack_bitmap=ack_bitmap))
+    return make_packet(beats)
+
+
+def nack(peer, kind, packet, attempt, delay=0, code=0):
+    """An RNR or CIE NACK for a push copy."""
+    h = packet.header
+    return peer.header(lay.PT_NACK, nack_kind=kind, psn=h.psn, rsn=h.rsn, itt_idx=h.itt_idx,
+                       attempt=attempt, delay=delay, code=code)
+
+
+async def deliver(env, rx, packets, text):
+    """Hand packets to the block back to back; returns the receive time and cycle of the last."""
+    for packet in packets:
+        env.feed.inject(packet)
+    last = packets[-1]
+    await wait_until(env, lambda: any(p is last for _, p, _, _ in rx.seen), 5000,
+                     f"the block taking {text}", step=1)
+    rx_ns, cycle = [(r, c) for _, p, r, c in rx.seen if p is last][0]
+    cocotb.log.info("%s taken at cycle %d", text, cycle)
+    return rx_ns, cycle
+
+
+async def wait_cycles(env, cycles):
+    await ClockCycles(env.dut.clk, cycles)
+
+
+async def check_error_queue(env, expected, text):
+    entries = [entry[:4] for entry in await env.regs["u"].error_queue()]
+    cocotb.log.info("error queue: %s", entries)
+    env.model.check(entries == expected, f"{text}: error queue holds (code, conn, psn, rsn) "
+                    f"{entries}, expected {expected}")
+
+
+async def end_checks(env):
+    """Counters against the wire and the model's own end check; the pool check follows."""
+    await env.wait_quiet()
+    await env.check_counters("u", clean=False)
+    env.model.final_check()
+    env.model.assert_clean()
+
+
+# Completion-in-error NACK
+
+
+def check_prompt_completion(env, txn, taken_cycle, status, code, text):
+    done = txn.completion
+    if done is None:
+        env.model.check(False, f"{text}: {txn.name()} not completed {env.loop.cycle - taken_cycle} "
+                        f"cycles after the NACK was taken, expected {lay.STATUS_NAMES[status]} "
+                        "at once")
+        return
+    delay = txn.completion_cycle - taken_cycle
+    cocotb.log.info("%s: %s completed %s code %d, %d cycles after the NACK was taken", text,
+                    txn.name(), lay.STATUS_NAMES[done.status], done.code, delay)
+    env.model.check(done.status == status and done.code == code, f"{text}: {txn.name()} completed "
+                    f"{lay.STATUS_NAMES[done.status]} code {done.code}, expected "
+                    f"{lay.STATUS_NAMES[status]} code {code}")
+    env.model.check(delay <= PROMPT_CYCLES, f"{text}: {txn.name()} completed {delay} cycles after "
+                    f"the NACK was taken, expected within {PROMPT_CYCLES}")
+
+
+def check_resync_resends(env, copies, taken_cycle, rto, earliest_t1, text):
+    """The resync leaves at once and is resent at its retransmit timeout, doubled each time.
+
+    The first resend is timed from earliest_t1, the send time of the oldest copy of the PSN
+    that may still count as in flight, and from the resync itself for the upper bound.
+    """
+    times = [(p.header.t1, cycle) for p, cycle in copies]
+    cocotb.log.info("%s: resync copies (T1, cycle) %s", text, times)
+    if not copies:
+        env.model.check(False, f"{text}: no resync sent")
+        return
+    env.model.check(copies[0][1] - taken_cycle <= PROMPT_CYCLES, f"{text}: first resync "
+                    f"{copies[0][1] - taken_cycle} cycles after the NACK was taken")
+    env.model.check(len(copies) >= 2, f"{text}: resync sent {len(copies)} times while the peer "
+                    "was silent, expected resends at its retransmit timeout")
+    for index in range(1, len(copies)):
+        timeout = rto << (index - 1)
+        gap = since(times[index][0], times[index - 1][0])
+        low = since(times[index][0], earliest_t1) if index == 1 else gap
+        env.model.check(low >= timeout and gap <= timeout + TIMER_SLACK_NS, f"{text}: resync "
+                        f"resend {index} {gap} ns after the previous copy, expected a timeout "
+                        f"of {timeout} ns")
+
+
+async def close_psn(env, rx, peer, psn, echo_t1, text):
+    """Acknowledge a PSN, then check that nothing of it is sent again."""
+    _, cycle = await deliver(env, rx, [ack(peer, psn + 1, psn + 1, echo_t1)],
+                             f"ACK of PSN {psn}")
+    await wait_cycles(env, 2000)
+    for ptype in (lay.PT_RESYNC, lay.PT_PUSH):
+        late = sent(env, peer.conn, ptype, psn, after=cycle + FREE_MARGIN)
+        env.model.check(not late, f"{text}: {lay.PACKET_NAMES[ptype]} of PSN {psn} sent at cycles "
+                        f"{[c for _, c in late]} after the peer acknowledged it at cycle {cycle}")
+
+
+async def cie_nack(dut, seed, reported, conn):
+    env, rx = await start(dut, seed)
+    rto = 4000
+    await set_params(env, rto_min=rto, probe_min=PARAM_MAX, lost_nack_timeout=PARAM_MAX,
+                     reorder_window=PARAM_MAX)
+    peer = await connect(env, conn)
+    ((first, _),) = await push(env, peer, 1, length=11)
+    psn = first.header.psn
+    txn = delivered(env, peer, first)
+    if reported:
+        await wait_cycles(env, 40)
+        await deliver(env, rx, [ack(peer, psn + 1, psn, first.header.t1)],
+                      "BACK reporting the push received, not acknowledged")
+    await wait_cycles(env, 100)
+
+    # Answer the push in error and stay silent
+    txn.expected = (lay.ST_CIE, 77, 11)
+    _, taken = await deliver(env, rx, [nack(peer, lay.NK_CIE, first, 0, code=77)],
+                             "CIE NACK of attempt 0, code 77")
+    watch_ns = 13_500 if reported else 25_000
+    await wait_cycles(env, int(watch_ns / CYCLE_NS))
+    text = "CIE NACK after a BACK" if reported else "CIE NACK of an unreported push"
+    check_prompt_completion(env, txn, taken, lay.ST_CIE, 77, text)
+    resyncs = sent(env, conn, lay.PT_RESYNC, psn)
+    check_resync_resends(env, resyncs, taken, rto,
+                         resyncs[0][0].header.t1 if reported and resyncs else first.header.t1,
+                         text)
+    again = sent(env, conn, lay.PT_PUSH, psn, after=taken + FREE_MARGIN)
+    env.model.check(not again, f"{text}: push of PSN {psn} resent at cycles "
+                    f"{[c for _, c in again]} after the NACK ended it at cycle {taken}")
+    env.model.assert_clean()
+
+    # Close the PSN, then check the error queue and counters
+    await close_psn(env, rx, peer, psn, resyncs[-1][0].header.t1, text)
+    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, psn, first.header.rsn)], text)
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nack_after_back(dut):
+    """A CIE NACK for a push the peer reported received completes it at once, and the resync
+    is resent at its retransmit timeout until the peer acknowledges the PSN."""
+    await cie_nack(dut, 6101, reported=True, conn=30)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nack_unreported(dut):
+    """The same without the BACK: the push completes at once and is never resent."""
+    await cie_nack(dut, 6102, reported=False, conn=31)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nack_on_rnr_retry(dut):
+    """A CIE NACK for the RNR retry of a reported push completes it at once, and the resync is
+    resent while the peer is silent."""
+    env, rx = await start(dut, 6103)
+    rto = 3000
+    await set_params(env, rto_min=rto, retx_limit=RETX_LIMIT_MAX, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX, reorder_window=PARAM_MAX)
+    conn = 32
+    peer = await connect(env, conn)
+    ((first, _),) = await push(env, peer, 1, length=11)
+    psn = first.header.psn
+    txn = delivered(env, peer, first)
+    await deliver(env, rx, [ack(peer, psn + 1, psn, first.header.t1)],
+                  "BACK reporting the push received, not acknowledged")
+    await wait_cycles(env, 100)
+    await deliver(env, rx, [nack(peer, lay.NK_RNR, first, 0, delay=1)], "RNR NACK of attempt 0")
+
+    # Answer the retry in error and stay silent
+    await wait_until(env, lambda: any(p.header.attempt == 1 for p, _ in
+                                      sent(env, conn, lay.PT_PUSH, psn)), 4000, "RNR retry", step=5)
+    retry = [p for p, _ in sent(env, conn, lay.PT_PUSH, psn) if p.header.attempt == 1][0]
+    delivered(env, peer, retry, retry=1)
+    await wait_cycles(env, 100)
+    txn.expected = (lay.ST_CIE, 9, 11)
+    _, taken = await deliver(env, rx, [nack(peer, lay.NK_CIE, retry, 1, code=9)],
+                             "CIE NACK of attempt 1, code 9")
+    await wait_cycles(env, int(24_000 / CYCLE_NS))
+    text = "CIE NACK of an RNR retry"
+    check_prompt_completion(env, txn, taken, lay.ST_CIE, 9, text)
+    resyncs = sent(env, conn, lay.PT_RESYNC, psn)
+    check_resync_resends(env, resyncs, taken, rto, resyncs[0][0].header.t1 if resyncs else 0, text)
+    again = sent(env, conn, lay.PT_PUSH, psn, after=taken + FREE_MARGIN)
+    env.model.check(not again, f"{text}: push copies (attempt, cycle) "
+                    f"{[(p.header.attempt, c) for p, c in again]} sent after the NACK at cycle "
+                    f"{taken}")
+    env.model.assert_clean()
+
+    await close_psn(env, rx, peer, psn, resyncs[-1][0].header.t1, text)
+    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, psn, first.header.rsn)], text)
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_teardown_after_cie_nack(dut):
+    """A teardown 0 to 3,000 cycles after a CIE NACK was counted leaves the push completed
+    with CIE and its code, with and without a BACK before the NACK."""
+    env, rx = await start(dut, 6104)
+    await set_params(env, rto_min=4000, probe_min=PARAM_MAX, lost_nack_timeout=PARAM_MAX,
+                     reorder_window=PARAM_MAX)
+    bus = env.regs["u"]
+    counter = reg.counter_address(reg.CNT_NACK_RECEIVED)
+    for conn, reported, delay, code in ((33, True, 0, 77), (34, False, 0, 78), (35, True, 1000, 79),
+                                        (36, False, 3000, 80)):
+        text = (f"connection {conn}, {'BACK' if reported else 'no BACK'} before the NACK, "
+                f"teardown {delay} cycles after it")
+        peer = await connect(env, conn)
+        ((first, _),) = await push(env, peer, 1, length=11)
+        psn = first.header.psn
+        txn = delivered(env, peer, first)
+        if reported:
+            await deliver(env, rx, [ack(peer, psn + 1, psn, first.header.t1)],
+                          "BACK reporting the push received, not acknowledged")
+        await wait_cycles(env, 100)
+
+        # Take the NACK as counted, then tear down
+        txn.expected = (lay.ST_CIE, code, 11)
+        counted = await bus.read_ok(counter)
+        env.feed.inject(nack(peer, lay.NK_CIE, first, 0, code=code))
+        start_cycle = env.loop.cycle
+        while await bus.read_ok(counter) == counted:
+            env.model.require(env.loop.cycle - start_cycle < 4000, f"{text}: NACK_RECEIVED never "
+                              "counted the NACK")
+        taken = env.loop.cycle
+        cocotb.log.info("%s: NACK counted at cycle %d", text, taken)
+        await wait_cycles(env, delay)
+        await bus.tear_down(conn)
+        cocotb.log.info("%s: teardown command done at cycle %d", text, env.loop.cycle)
+        await wait_state(env, "u", conn, lay.CONN_IDLE)
+        env.model.tear_down("u", conn)
+        done = txn.completion
+        status = lay.STATUS_NAMES[done.status] if done else "open"
+        cocotb.log.info("%s: push completed %s code %s", text, status, done.code if done else "-")
+        env.model.check(done is not None and (done.status, done.code) == (lay.ST_CIE, code),
+                        f"{text}: push completed {status} code {done.code if done else '-'}, "
+                        f"expected CIE code {code}")
+    await end_checks(env)
+
+
+# Pytest entries, one build of the single-instance harness for this module
+
+# Known issues: these fail on the design as it stands
+KNOWN_ISSUES = {
+    "test_cie_nack_after_back": "a CIE NACK for a push reported received leaves it without a "
+        "completion for 13.5 us, and its resync is sent once and never resent",
+    "test_cie_nack_unreported": "a CIE NACK for an unreported push completes it 1,528 cycles "
+        "later at the retransmit timeout, and the push is resent twice after the NACK",
+    "test_cie_nack_on_rnr_retry": "a CIE NACK for an RNR retry leaves the push without a "
+        "completion for 24 us, and its resync is sent once and never resent",
+    "test_teardown_after_cie_nack": "a teardown up to 1,000 cycles after a counted CIE NACK "
+        "completes the push TORN_DOWN with code 0, against CIE with the NACK's code",
+}
+
+
+def known(name):
+    if name in KNOWN_ISSUES:
+        return pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
+    return name
+
+
+TESTS = [
+    "test_cie_nack_after_back",
+    "test_cie_nack_unreported",
+    "test_cie_nack_on_rnr_retry",
+    "test_teardown_after_cie_nack",
+]
+
+
+@pytest.mark.parametrize("testcase", [known(name) for name in TESTS])
+def test_sender_recovery(testcase):
+    run_harness("test_sender_recovery", "tb_single", "top_sender_recovery", testcase, 256)
