@@ -360,6 +360,154 @@ async def test_teardown_after_cie_nack(dut):
     await end_checks(env)
 
 
+# Retransmit timer
+
+
+def resends(env, conn, pushes):
+    """Later copies of the given pushes, as (packet, cycle) in send order."""
+    psns = {p.header.psn for p, _ in pushes}
+    last = pushes[-1][1]
+    return [(p, cycle) for p, cycle in sent(env, conn, lay.PT_PUSH, after=last)
+            if p.header.psn in psns]
+
+
+async def probe_round(env, rx, peer, probe, text):
+    """Two pushes that the peer never answers are probed, newest first, every probe time."""
+    pushes = await push(env, peer, 2)
+    newest = pushes[-1][0]
+    await wait_cycles(env, int((2 * (probe + TIMER_SLACK_NS) + 500) / CYCLE_NS))
+    copies = resends(env, peer.conn, pushes)
+    cocotb.log.info("%s: resends (PSN, T1 after the newest push) %s", text,
+                    [(p.header.psn, since(p.header.t1, newest.header.t1)) for p, _ in copies])
+    env.model.check(len(copies) >= 2, f"{text}: {len(copies)} resends in "
+                    f"{2 * (probe + TIMER_SLACK_NS)} ns, expected a probe every {probe} ns")
+    previous = newest.header.t1
+    for index, (copy, _) in enumerate(copies[:2]):
+        gap = since(copy.header.t1, previous)
+        env.model.check(copy.header.psn == newest.header.psn, f"{text}: resend {index} is PSN "
+                        f"{copy.header.psn}, expected a probe of the newest, {newest.header.psn}")
+        env.model.check(probe <= gap <= probe + TIMER_SLACK_NS, f"{text}: resend {index} "
+                        f"{gap} ns after the previous copy, expected a probe after {probe} ns")
+        previous = copy.header.t1
+
+    # Acknowledge both
+    for packet, _ in pushes:
+        delivered(env, peer, packet)
+        succeeds(env, peer, packet)
+    end = pushes[-1][0].header.psn + 1
+    last_t1 = copies[-1][0].header.t1 if copies else newest.header.t1
+    await deliver(env, rx, [ack(peer, end, end, last_t1)], f"{text}: ACK of both pushes")
+    await wait_completed(env, [txn_of(env, peer, p) for p, _ in pushes], text)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_probe_after_send(dut):
+    """Two unanswered pushes are probed every PROBE_MIN, after an RTT sample and without one."""
+    env, rx = await start(dut, 6201)
+    probe = 4000
+    await set_params(env, probe_min=probe, rto_min=60_000, lost_nack_timeout=PARAM_MAX)
+
+    # Take an RTT sample of about 150 ns from a completed push
+    peer = await connect(env, 40)
+    ((first, _),) = await push(env, peer, 1)
+    delivered(env, peer, first)
+    txn = succeeds(env, peer, first)
+    await wait_cycles(env, 60)
+    psn = first.header.psn
+    await deliver(env, rx, [ack(peer, psn + 1, psn + 1, first.header.t1)], "ACK of the first push")
+    await wait_completed(env, [txn], "the first push")
+    await probe_round(env, rx, peer, probe, "after an RTT sample")
+
+    # Probe a connection that has no RTT sample, with the retransmit timeout at its maximum
+    await set_params(env, rto_min=PARAM_MAX)
+    peer = await connect(env, 41)
+    await probe_round(env, rx, peer, probe, "without an RTT sample")
+    env.model.assert_clean()
+    await end_checks(env)
+
+
+async def wait_resend(env, conn, packet, limit_ns):
+    """Wait for the next copy of a push; returns it with the gap between the two T1s."""
+    psn = packet.header.psn
+    start_cycle = env.loop.cycle
+    while (len(sent(env, conn, lay.PT_PUSH, psn)) < 2
+           and env.loop.cycle - start_cycle < limit_ns / CYCLE_NS):
+        await wait_cycles(env, 10)
+    copies = sent(env, conn, lay.PT_PUSH, psn)
+    if len(copies) < 2:
+        return None, None
+    return copies[1][0], since(copies[1][0].header.t1, packet.header.t1)
+
+
+def check_timeout(env, resend, gap, rto, limit_ns, text):
+    if resend is None:
+        env.model.check(False, f"{text}: not resent within {limit_ns} ns, expected at the "
+                        f"retransmit timeout of {rto} ns")
+        return
+    cocotb.log.info("%s: resent %d ns after it left", text, gap)
+    env.model.check(rto <= gap <= rto + TIMER_SLACK_NS, f"{text}: resent {gap} ns after it left, "
+                    f"expected at the retransmit timeout of {rto} ns")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_timeout_behind_reorder_window(dut):
+    """A push whose successor is reported received is resent at RTO_MIN, not after the reorder
+    window."""
+    env, rx = await start(dut, 6202)
+    rto = 2500
+    await set_params(env, rto_min=rto, reorder_window=5 * rto, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX)
+    peer = await connect(env, 42)
+    (first, _), (second, _) = await push(env, peer, 2)
+    psn = first.header.psn
+    delivered(env, peer, second)
+    await wait_cycles(env, 40)
+    await deliver(env, rx, [ack(peer, psn, psn, second.header.t1, rcv_bitmap=1 << 1)],
+                  "EACK reporting the second push received")
+    limit_ns = 20_000
+    resend, gap = await wait_resend(env, peer.conn, first, limit_ns)
+    check_timeout(env, resend, gap, rto, limit_ns, f"PSN {psn} behind a reported PSN")
+
+    # Acknowledge both
+    delivered(env, peer, first)
+    txns = [succeeds(env, peer, first), succeeds(env, peer, second)]
+    await deliver(env, rx, [ack(peer, psn + 2, psn + 2, second.header.t1)], "ACK of both pushes")
+    await wait_completed(env, txns, "both pushes")
+    env.model.assert_clean()
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_timeout_behind_lost_nack_time(dut):
+    """A push sent while the peer's acknowledged base trails is resent at its retransmit
+    timeout, not at the lost-NACK time."""
+    env, rx = await start(dut, 6203)
+    rto = 4000
+    await set_params(env, rto_min=rto, lost_nack_timeout=5 * rto, reorder_window=PARAM_MAX,
+                     probe_min=PARAM_MAX)
+    peer = await connect(env, 43)
+    ((first, _),) = await push(env, peer, 1)
+    psn = first.header.psn
+    delivered(env, peer, first)
+    await wait_cycles(env, 60)
+    await deliver(env, rx, [ack(peer, psn + 1, psn, first.header.t1)],
+                  "BACK reporting the first push received, not acknowledged")
+    await wait_cycles(env, 300)
+    ((second, _),) = await push(env, peer, 1)
+    limit_ns = 30_000
+    resend, gap = await wait_resend(env, peer.conn, second, limit_ns)
+    check_timeout(env, resend, gap, rto, limit_ns, f"PSN {second.header.psn} behind a trailing "
+                  "acknowledged base")
+
+    # Acknowledge both
+    delivered(env, peer, second)
+    txns = [succeeds(env, peer, first), succeeds(env, peer, second)]
+    await deliver(env, rx, [ack(peer, psn + 2, psn + 2, second.header.t1)], "ACK of both pushes")
+    await wait_completed(env, txns, "both pushes")
+    env.model.assert_clean()
+    await end_checks(env)
+
+
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues: these fail on the design as it stands
@@ -372,6 +520,12 @@ KNOWN_ISSUES = {
         "completion for 24 us, and its resync is sent once and never resent",
     "test_teardown_after_cie_nack": "a teardown up to 1,000 cycles after a counted CIE NACK "
         "completes the push TORN_DOWN with code 0, against CIE with the NACK's code",
+    "test_probe_after_send": "two unanswered pushes are not probed within 10 us with PROBE_MIN "
+        "4,000 ns, with or without an RTT sample",
+    "test_timeout_behind_reorder_window": "a push behind a reported one is resent 12,735 ns after "
+        "it left, after the reorder window, against RTO_MIN 2,500 ns",
+    "test_timeout_behind_lost_nack_time": "a push sent while the acknowledged base trails is "
+        "resent 19,353 ns after it left, at the lost-NACK time, against RTO_MIN 4,000 ns",
 }
 
 
@@ -386,6 +540,9 @@ TESTS = [
     "test_cie_nack_unreported",
     "test_cie_nack_on_rnr_retry",
     "test_teardown_after_cie_nack",
+    "test_probe_after_send",
+    "test_timeout_behind_reorder_window",
+    "test_timeout_behind_lost_nack_time",
 ]
 
 
