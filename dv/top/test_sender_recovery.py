@@ -508,6 +508,150 @@ async def test_timeout_behind_lost_nack_time(dut):
     await end_checks(env)
 
 
+# Descriptor frees
+
+
+async def free_descriptors(env):
+    return await env.regs["u"].read_ok(reg.DESC_LEVEL)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_eack_frees_behind_head(dut):
+    """Pushes reported received behind an unreported first push, or behind an unreported pull
+    request, give their descriptors back."""
+    env, rx = await start(dut, 6301)
+    await set_params(env, rto_min=PARAM_MAX, probe_min=PARAM_MAX, lost_nack_timeout=PARAM_MAX,
+                     reorder_window=PARAM_MAX)
+    pool = CFG.pool
+    for count, conn in ((2, 50), (4, 51), (7, 52)):
+        text = f"{count} pushes, all but the first reported received"
+        peer = await connect(env, conn)
+        pushes = await push(env, peer, count)
+        head = pushes[0][0]
+        psn = head.header.psn
+        for packet, _ in pushes[1:]:
+            delivered(env, peer, packet)
+        bitmap = sum(1 << index for index in range(1, count))
+        await deliver(env, rx, [ack(peer, psn, psn, pushes[-1][0].header.t1, rcv_bitmap=bitmap)],
+                      f"EACK with rcv_base {psn} and bits 1 to {count - 1}")
+        await wait_cycles(env, 2000)
+        level = await free_descriptors(env)
+        cocotb.log.info("%s: DESC_LEVEL %d of %d", text, level, pool)
+        env.model.check(level == pool - 1, f"{text}: DESC_LEVEL {level} 2,000 cycles after the "
+                        f"EACK, expected {pool - 1} with only the first push unreported")
+
+        # Acknowledge every push
+        delivered(env, peer, head)
+        txns = [succeeds(env, peer, packet) for packet, _ in pushes]
+        end = psn + count
+        await deliver(env, rx, [ack(peer, end, end, pushes[-1][0].header.t1)],
+                      f"ACK of all {count} pushes")
+        await wait_completed(env, txns, text)
+        await env.wait_pools_full(limit_cycles=10_000)
+
+    # Send a pull request, then ten pushes, and report only the pushes received
+    text = "10 pushes reported received behind an unreported pull request"
+    conn = 53
+    peer = await connect(env, conn)
+    env.initiator("u").add(conn, lay.OP_PULL, 512, env.rng.getrandbits(48))
+    pushes = await push(env, peer, 10)
+    requests = sent(env, conn, lay.PT_PULL_REQ)
+    env.model.require(requests, f"{text}: the pull request was not sent")
+    request, request_cycle = requests[0]
+    env.model.check(request_cycle < pushes[0][1], f"{text}: the pull request left at cycle "
+                    f"{request_cycle}, after the first push at cycle {pushes[0][1]}")
+    for packet, _ in pushes:
+        delivered(env, peer, packet)
+    psn = pushes[0][0].header.psn
+    end = psn + 10
+    await deliver(env, rx, [ack(peer, end, psn, pushes[-1][0].header.t1)],
+                  f"BACK with rcv_base {end}, ack_base {psn} and req_base 0")
+    await wait_cycles(env, 2000)
+    level = await free_descriptors(env)
+    cocotb.log.info("%s: DESC_LEVEL %d of %d", text, level, pool)
+    env.model.check(level == pool - 1, f"{text}: DESC_LEVEL {level} 2,000 cycles after the BACK, "
+                    f"expected {pool - 1} with only the pull request unreported")
+
+    # Acknowledge the pushes and the pull request, then answer the pull, which is RSN 0
+    txns = [succeeds(env, peer, packet) for packet, _ in pushes]
+    await deliver(env, rx, [ack(peer, end, end, pushes[-1][0].header.t1, req_base=1)],
+                  "ACK of the pushes and the pull request")
+    pull = txn_of(env, peer, request)
+    length = 300
+    pull.deliveries.append(Delivery(env.loop.cycle, env.loop.now_ns(), 0, 0, 0, request.header.psn))
+    pull.expected = (lay.ST_SUCCESS, 0, length)
+    await deliver(env, rx, [peer.header(lay.PT_PULL_DATA, psn=0, rsn=pull.rsn,
+                                        itt_idx=request.header.itt_idx, length=length,
+                                        handle=env.rng.getrandbits(48))], "pull data")
+    await wait_completed(env, [pull] + txns, "the pull and the pushes")
+    env.model.assert_clean()
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_two_retry_receipts(dut):
+    """Retry receipts for two PSNs in consecutive ACKs free both retries, and neither is sent
+    again."""
+    env, rx = await start(dut, 6302)
+    await set_params(env, rto_min=3000, retx_limit=RETX_LIMIT_MAX, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX)
+    pool = CFG.pool
+    conn = 54
+    peer = await connect(env, conn)
+    (first_a, _), (first_b, _) = await push(env, peer, 2)
+    psn_a, psn_b = first_a.header.psn, first_b.header.psn
+    for packet in (first_a, first_b):
+        delivered(env, peer, packet)
+    _, reported = await deliver(env, rx, [
+        ack(peer, psn_b + 1, psn_a, first_b.header.t1),
+        nack(peer, lay.NK_RNR, first_a, 0, delay=1),
+        nack(peer, lay.NK_RNR, first_b, 0, delay=1)],
+        "BACK reporting both received, then RNR NACKs of attempt 0 for both")
+
+    def retry_of(psn, attempt):
+        copies = [p for p, _ in sent(env, conn, lay.PT_PUSH, psn) if p.header.attempt == attempt]
+        return copies[0] if copies else None
+
+    await wait_until(env, lambda: retry_of(psn_a, 1) and retry_of(psn_b, 1), 4000,
+                     "retries of attempt 1", step=5)
+    retry_a, retry_b = retry_of(psn_a, 1), retry_of(psn_b, 1)
+    for packet in (retry_a, retry_b):
+        delivered(env, peer, packet, retry=1)
+    await wait_cycles(env, 40)
+    _, receipts = await deliver(env, rx, [
+        ack(peer, psn_b + 1, psn_a, retry_a.header.t1, receipt=(psn_a, 1)),
+        ack(peer, psn_b + 1, psn_a, retry_b.header.t1, receipt=(psn_b, 1))],
+        f"ACKs with the retry receipts of PSN {psn_a} and then PSN {psn_b}, attempt 1")
+    await wait_cycles(env, 1000)
+    level = await free_descriptors(env)
+    cocotb.log.info("DESC_LEVEL %d of %d after both receipts", level, pool)
+    env.model.check(level == pool, f"DESC_LEVEL {level} 1,000 cycles after both receipts, "
+                    f"expected {pool}")
+
+    # Answer the first retry RNR again and stay silent
+    await deliver(env, rx, [nack(peer, lay.NK_RNR, retry_a, 1, delay=1)], "RNR NACK of attempt 1")
+    await wait_until(env, lambda: retry_of(psn_a, 2), 4000, "retry of attempt 2", step=5)
+    retry_a2 = retry_of(psn_a, 2)
+    delivered(env, peer, retry_a2, retry=1)
+    await wait_cycles(env, int(18_000 / CYCLE_NS))
+    for psn, text, after in ((psn_a, "a", receipts), (psn_b, "b", receipts)):
+        again = [(p.header.attempt, cycle) for p, cycle in
+                 sent(env, conn, lay.PT_PUSH, psn, after=after + FREE_MARGIN)
+                 if p.header.attempt <= 1]
+        env.model.check(not again, f"push {text} (PSN {psn}): copies (attempt, cycle) {again} "
+                        f"sent after its receipt was taken at cycle {after}")
+    cocotb.log.info("pushes sent (PSN, attempt, cycle): %s", [
+        (p.header.psn, p.header.attempt, cycle) for p, cycle in sent(env, conn, lay.PT_PUSH)])
+    env.model.assert_clean()
+
+    # Acknowledge both
+    txns = [succeeds(env, peer, first_a), succeeds(env, peer, first_b)]
+    await deliver(env, rx, [ack(peer, psn_b + 1, psn_b + 1, retry_a2.header.t1)],
+                  "ACK of both pushes")
+    await wait_completed(env, txns, "both pushes")
+    await end_checks(env)
+
+
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues: these fail on the design as it stands
@@ -526,6 +670,10 @@ KNOWN_ISSUES = {
         "it left, after the reorder window, against RTO_MIN 2,500 ns",
     "test_timeout_behind_lost_nack_time": "a push sent while the acknowledged base trails is "
         "resent 19,353 ns after it left, at the lost-NACK time, against RTO_MIN 4,000 ns",
+    "test_eack_frees_behind_head": "pushes reported received behind an unreported push or pull "
+        "request keep their descriptors (DESC_LEVEL 1,017 for 7 pushes, against 1,023)",
+    "test_two_retry_receipts": "retry receipts for two PSNs in consecutive ACKs leave two "
+        "descriptors taken (DESC_LEVEL 1,022 against 1,024), and the second retry is resent twice",
 }
 
 
@@ -543,6 +691,8 @@ TESTS = [
     "test_probe_after_send",
     "test_timeout_behind_reorder_window",
     "test_timeout_behind_lost_nack_time",
+    "test_eack_frees_behind_head",
+    "test_two_retry_receipts",
 ]
 
 
