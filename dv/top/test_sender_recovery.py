@@ -652,6 +652,120 @@ async def test_two_retry_receipts(dut):
     await end_checks(env)
 
 
+# Rate event of an RNR NACK
+
+HALF_PACKET = 1 << 15
+TARGET_MAX = 0x3FFF
+RATE = rue_ref.Params(additive_increase=0, max_decrease=16_384, fabric_gain=2000,
+                      endpoint_gain=2000, once_per_rtt=0)
+
+# Tolerance on a measured pacing interval: one LSB of the engine and one of the T1 field
+PACE_TOLERANCE_NS = 2
+
+
+def interval_bounds(earlier, later):
+    """Bounds on the pacing interval between two consecutive paced pushes.
+
+    The next pacing time is one interval after the earlier push went on the transmit stream,
+    and a paced push carries its pacing time as T1. Timing from the earlier push's departure
+    gives the interval, and timing from its T1 can only give more.
+    """
+    low = since(later[0].header.t1, earlier[0].sent_ns % lay.TIME_MOD)
+    high = since(later[0].header.t1, earlier[0].header.t1)
+    return low, high
+
+
+def check_interval(env, bounds, reference, text):
+    low, high = bounds
+    env.model.check(low - PACE_TOLERANCE_NS <= reference <= high + PACE_TOLERANCE_NS,
+                    f"{text}: pacing interval between {low} and {high} ns, reference "
+                    f"{reference} ns")
+
+
+async def nack_rate(dut, seed, start_ns):
+    env, rx = await start(dut, seed, start_ns)
+    await set_params(env, rto_min=PARAM_MAX, probe_min=PARAM_MAX, lost_nack_timeout=PARAM_MAX,
+                     reorder_window=PARAM_MAX)
+    bus = env.regs["u"]
+    await bus.write_ok(reg.RUE_INCREASE, RATE.max_decrease << 16 | RATE.additive_increase)
+    await bus.write_ok(reg.RUE_GAIN, RATE.endpoint_gain << 16 | RATE.fabric_gain)
+    await bus.write_ok(reg.RUE_FLAGS, RATE.once_per_rtt)
+    conn = 60
+    peer = await connect(env, conn, cwnd=HALF_PACKET, fabric=TARGET_MAX, endpoint=TARGET_MAX)
+    cocotb.log.info("NIC time %#x, bit 31 %s", env.loop.now_ns() % lay.TIME_MOD,
+                    "set" if env.loop.now_ns() >> 31 & 1 else "clear")
+
+    # Acknowledge the first push 400 cycles after it left
+    total = 10
+    for _ in range(total):
+        env.initiator("u").add(conn, lay.OP_PUSH, 256, env.rng.getrandbits(48))
+    await wait_until(env, lambda: sent(env, conn, lay.PT_PUSH), 4000, "first push", step=1)
+    first, first_cycle = sent(env, conn, lay.PT_PUSH)[0]
+    await wait_cycles(env, first_cycle + 400 - env.loop.cycle)
+    delivered(env, peer, first)
+    succeeds(env, peer, first)
+    ack_ns, _ = await deliver(env, rx, [ack(peer, 1, 1, first.header.t1)], "ACK of the first push")
+    state = rue_ref.State(HALF_PACKET, HALF_PACKET, 0, 0, TARGET_MAX, TARGET_MAX)
+    ack_event = dict(t1=first.header.t1, rx_time=ack_ns % lay.TIME_MOD, residence=0)
+    paced = rue_ref.update(RATE, rue_ref.Event(kind=rue_ref.ACK, acked=1, state=state, **ack_event))
+    cocotb.log.info("ACK sample %d ns, expected pacing interval %d ns",
+                    since(ack_event["rx_time"], first.header.t1), paced.pace)
+    env.model.require(paced.paced, f"the reference does not pace the connection: {paced}")
+
+    # Two paced pushes, then the NACK between two departures
+    await wait_until(env, lambda: len(sent(env, conn, lay.PT_PUSH)) >= 3, 4000, "two paced pushes",
+                     step=1)
+    pushes = sent(env, conn, lay.PT_PUSH)
+    before = interval_bounds(pushes[1], pushes[2])
+    cocotb.log.info("paced interval before the NACK %s ns, reference %d ns", before, paced.pace)
+    await wait_cycles(env, pushes[2][1] + 320 - env.loop.cycle)
+    _, taken = await deliver(env, rx, [nack(peer, lay.NK_RNR, pushes[1][0], 0, delay=50)],
+                             f"RNR NACK of PSN {pushes[1][0].header.psn}, delay 50 us")
+
+    # The NACK event repeats the last ACK's send time, receive time and residence
+    expected = rue_ref.update(RATE, rue_ref.Event(kind=rue_ref.NACK, acked=0, state=paced.state,
+                                                  **ack_event))
+    await wait_cycles(env, int(4 * paced.pace / CYCLE_NS))
+    later = [(p, cycle) for p, cycle in sent(env, conn, lay.PT_PUSH) if cycle > taken]
+    after = [interval_bounds(a, b) for a, b in zip(later, later[1:])]
+    cocotb.log.info("after the NACK: %d pushes in %d ns, intervals %s ns, reference %d ns",
+                    len(later), 4 * paced.pace, after, expected.pace)
+    cocotb.log.info("pushes (PSN, T1, departure, cycle): %s", [
+        (p.header.psn, p.header.t1, p.sent_ns % lay.TIME_MOD, cycle)
+        for p, cycle in sent(env, conn, lay.PT_PUSH)])
+    check_interval(env, before, paced.pace, "before the NACK")
+    env.model.check(len(later) >= 3, f"{len(later)} pushes in the {4 * paced.pace} ns after the "
+                    f"NACK, expected one every {expected.pace} ns")
+    for index, bounds in enumerate(after[:2]):
+        check_interval(env, bounds, expected.pace, f"interval {index} after the NACK")
+        env.model.check(before[0] / 1.5 <= bounds[0] and bounds[1] <= 1.5 * before[1],
+                        f"interval {index} after the NACK {bounds} ns, not within a factor of 1.5 "
+                        f"of the {before} ns before it")
+    env.model.assert_clean()
+
+    # Tear the connection down before the retry is due
+    while not env.initiator("u").idle():
+        await wait_cycles(env, 10)
+    env.model.tearing_down("u", conn)
+    await bus.tear_down(conn)
+    await wait_state(env, "u", conn, lay.CONN_IDLE)
+    env.model.tear_down("u", conn)
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nack_rate_time_bit31_clear(dut):
+    """An RNR NACK leaves the pacing interval as the last ACK set it, at a NIC time with bit 31
+    clear."""
+    await nack_rate(dut, 6401, 1 << 29)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nack_rate_time_bit31_set(dut):
+    """The same at a NIC time with bit 31 set."""
+    await nack_rate(dut, 6402, (1 << 31) + (1 << 29))
+
+
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues: these fail on the design as it stands
@@ -674,6 +788,10 @@ KNOWN_ISSUES = {
         "request keep their descriptors (DESC_LEVEL 1,017 for 7 pushes, against 1,023)",
     "test_two_retry_receipts": "retry receipts for two PSNs in consecutive ACKs leave two "
         "descriptors taken (DESC_LEVEL 1,022 against 1,024), and the second retry is resent twice",
+    "test_nack_rate_time_bit31_clear": "after an RNR NACK at a NIC time with bit 31 clear, one "
+        "paced push leaves in the next 8,080 ns, against one every 2,020 ns",
+    "test_nack_rate_time_bit31_set": "an RNR NACK at a NIC time with bit 31 set shortens the "
+        "pacing interval to 1,766 ns, against 2,020 ns",
 }
 
 
@@ -693,6 +811,8 @@ TESTS = [
     "test_timeout_behind_lost_nack_time",
     "test_eack_frees_behind_head",
     "test_two_retry_receipts",
+    "test_nack_rate_time_bit31_clear",
+    "test_nack_rate_time_bit31_set",
 ]
 
 
