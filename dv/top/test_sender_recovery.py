@@ -272,6 +272,45 @@ async def test_cie_nack_unreported(dut):
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nack_retry_limit(dut):
+    """With RETX_LIMIT 1 and the peer silent after a CIE NACK, only the resync reaches the limit:
+    the push completes once with CIE, and the error queue shows the resync, its failure and the
+    reclaim."""
+    env, rx = await start(dut, 6105)
+    await set_params(env, rto_min=3000, retx_limit=1, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX, reorder_window=PARAM_MAX)
+    conn = 37
+    peer = await connect(env, conn)
+    ((first, _),) = await push(env, peer, 1, length=11)
+    psn, rsn = first.header.psn, first.header.rsn
+    txn = delivered(env, peer, first)
+    await wait_cycles(env, 100)
+    txn.expected = (lay.ST_CIE, 77, 11)
+    _, taken = await deliver(env, rx, [nack(peer, lay.NK_CIE, first, 0, code=77)],
+                             "CIE NACK of attempt 0, code 77")
+
+    # The resync is resent after 3 us and found lost again 6 us later
+    text = "CIE NACK with RETX_LIMIT 1"
+    await wait_state(env, "u", conn, lay.CONN_ERROR, limit_cycles=int(60_000 / CYCLE_NS))
+    env.model.reclaimed("u", conn)
+    cocotb.log.info("%s: connection %d in ERROR at cycle %d", text, conn, env.loop.cycle)
+    check_prompt_completion(env, txn, taken, lay.ST_CIE, 77, text)
+    again = sent(env, conn, lay.PT_PUSH, psn, after=taken + FREE_MARGIN)
+    env.model.check(not again, f"{text}: push of PSN {psn} resent at cycles "
+                    f"{[c for _, c in again]} after the NACK ended it at cycle {taken}")
+    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, psn, rsn),
+                                  (reg.EQ_RESYNC_FAILED, conn, psn, rsn),
+                                  (reg.EQ_RECLAIMED, conn, 0, 0)], text)
+    env.model.assert_clean()
+
+    # Tear the connection down
+    await env.regs["u"].tear_down(conn)
+    await wait_state(env, "u", conn, lay.CONN_IDLE)
+    env.model.tear_down("u", conn)
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_cie_nack_on_rnr_retry(dut):
     """A CIE NACK for the RNR retry of a reported push completes it at once, and the resync is
     resent while the peer is silent."""
@@ -774,6 +813,8 @@ KNOWN_ISSUES = {
         "completion for 13.5 us, and its resync is sent once and never resent",
     "test_cie_nack_unreported": "a CIE NACK for an unreported push completes it 1,528 cycles "
         "later at the retransmit timeout, and the push is resent twice after the NACK",
+    "test_cie_nack_retry_limit": "with RETX_LIMIT 1 a CIE NACK is followed by EQ_RETRY_LIMIT "
+        "and a second EQ_RESYNC_SENT for the push, which had completed with CIE",
     "test_cie_nack_on_rnr_retry": "a CIE NACK for an RNR retry leaves the push without a "
         "completion for 24 us, and its resync is sent once and never resent",
     "test_teardown_after_cie_nack": "a teardown up to 1,000 cycles after a counted CIE NACK "
@@ -804,6 +845,7 @@ def known(name):
 TESTS = [
     "test_cie_nack_after_back",
     "test_cie_nack_unreported",
+    "test_cie_nack_retry_limit",
     "test_cie_nack_on_rnr_retry",
     "test_teardown_after_cie_nack",
     "test_probe_after_send",
