@@ -147,7 +147,8 @@ async def deliver(env, rx, packets, text):
 
 
 async def wait_cycles(env, cycles):
-    await ClockCycles(env.dut.clk, cycles)
+    if cycles > 0:
+        await ClockCycles(env.dut.clk, cycles)
 
 
 async def check_error_queue(env, expected, text):
