@@ -520,24 +520,42 @@ async def test_timeout_behind_reorder_window(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_timeout_behind_lost_nack_time(dut):
     """A push sent while the peer's acknowledged base trails is resent at its retransmit
-    timeout, not at the lost-NACK time."""
+    timeout, not at the lost-NACK time, and the NACK query still leaves at the lost-NACK time."""
     env, rx = await start(dut, 6203)
     rto = 4000
-    await set_params(env, rto_min=rto, lost_nack_timeout=5 * rto, reorder_window=PARAM_MAX,
+    lost_nack = 5 * rto
+    await set_params(env, rto_min=rto, lost_nack_timeout=lost_nack, reorder_window=PARAM_MAX,
                      probe_min=PARAM_MAX)
     peer = await connect(env, 43)
     ((first, _),) = await push(env, peer, 1)
     psn = first.header.psn
     delivered(env, peer, first)
     await wait_cycles(env, 60)
-    await deliver(env, rx, [ack(peer, psn + 1, psn, first.header.t1)],
-                  "BACK reporting the first push received, not acknowledged")
+    trailing_ns, _ = await deliver(env, rx, [ack(peer, psn + 1, psn, first.header.t1)],
+                                   "BACK reporting the first push received, not acknowledged")
     await wait_cycles(env, 300)
     ((second, _),) = await push(env, peer, 1)
     limit_ns = 30_000
     resend, gap = await wait_resend(env, peer.conn, second, limit_ns)
     check_timeout(env, resend, gap, rto, limit_ns, f"PSN {second.header.psn} behind a trailing "
                   "acknowledged base")
+
+    # Wait for the NACK query, which the resends at 4 and 12 us must not hold back
+    await wait_cycles(env, int((trailing_ns + lost_nack + TIMER_SLACK_NS - env.loop.now_ns())
+                               / CYCLE_NS) + 1)
+    queries = sent(env, peer.conn, lay.PT_NACK_QUERY)
+    if queries:
+        query = queries[0][0]
+        after = query.sent_ns - trailing_ns
+        cocotb.log.info("NACK query for PSN %d %d ns after the acknowledged base began to trail",
+                        query.header.psn, after)
+        env.model.check(lost_nack <= after <= lost_nack + TIMER_SLACK_NS, f"NACK query {after} ns "
+                        f"after the acknowledged base began to trail, expected {lost_nack} ns")
+        env.model.check(query.header.psn == psn, f"NACK query for PSN {query.header.psn}, "
+                        f"expected the acknowledged base {psn}")
+    else:
+        env.model.check(False, f"no NACK query {lost_nack + TIMER_SLACK_NS} ns after the "
+                        "acknowledged base began to trail")
 
     # Acknowledge both
     delivered(env, peer, second)
