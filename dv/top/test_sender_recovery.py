@@ -221,10 +221,9 @@ async def close_psn(env, rx, peer, psn, echo_t1, text):
                         f"{[c for _, c in late]} after the peer acknowledged it at cycle {cycle}")
 
 
-async def cie_nack(dut, seed, reported, conn):
+async def cie_nack(dut, seed, reported, conn, rto=4000, lost_nack=PARAM_MAX):
     env, rx = await start(dut, seed)
-    rto = 4000
-    await set_params(env, rto_min=rto, probe_min=PARAM_MAX, lost_nack_timeout=PARAM_MAX,
+    await set_params(env, rto_min=rto, probe_min=PARAM_MAX, lost_nack_timeout=lost_nack,
                      reorder_window=PARAM_MAX)
     peer = await connect(env, conn)
     ((first, _),) = await push(env, peer, 1, length=11)
@@ -264,6 +263,13 @@ async def test_cie_nack_after_back(dut):
     """A CIE NACK for a push the peer reported received completes it at once, and the resync
     is resent at its retransmit timeout until the peer acknowledges the PSN."""
     await cie_nack(dut, 6101, reported=True, conn=30)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nack_after_back_lost_nack(dut):
+    """The same with RTO_MIN 3,000 ns and a lost-NACK timeout of 8,000 ns, which runs from the
+    BACK: the resync is resent at its own timeout, before the NACK query."""
+    await cie_nack(dut, 6106, reported=True, conn=38, rto=3000, lost_nack=8000)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -830,6 +836,9 @@ async def test_nack_rate_time_bit31_set(dut):
 KNOWN_ISSUES = {
     "test_cie_nack_after_back": "a CIE NACK for a push reported received leaves it without a "
         "completion for 13.5 us, and its resync is sent once and never resent",
+    "test_cie_nack_after_back_lost_nack": "with a lost-NACK timeout of 8,000 ns a CIE NACK "
+        "after a BACK completes the push only about 8 us after the BACK, and the resync is not "
+        "resent before it",
     "test_cie_nack_unreported": "a CIE NACK for an unreported push completes it 1,528 cycles "
         "later at the retransmit timeout, and the push is resent twice after the NACK",
     "test_cie_nack_retry_limit": "with RETX_LIMIT 1 a CIE NACK is followed by EQ_RETRY_LIMIT "
@@ -863,6 +872,7 @@ def known(name):
 
 TESTS = [
     "test_cie_nack_after_back",
+    "test_cie_nack_after_back_lost_nack",
     "test_cie_nack_unreported",
     "test_cie_nack_retry_limit",
     "test_cie_nack_on_rnr_retry",
