@@ -361,6 +361,98 @@ async def test_cie_nack_on_rnr_retry(dut):
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rnr_nack_of_attempt_7(dut):
+    """An RNR NACK of attempt 7 completes the push with RETRY_EXHAUSTED at once, and its resync
+    is resent at its retransmit timeout until the peer acknowledges the PSN."""
+    env, rx = await start(dut, 6107)
+    rto = 4000
+    await set_params(env, rto_min=rto, retx_limit=RETX_LIMIT_MAX, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX, reorder_window=PARAM_MAX)
+    conn = 39
+    peer = await connect(env, conn)
+    ((first, _),) = await push(env, peer, 1, length=11)
+    psn = first.header.psn
+    txn = delivered(env, peer, first)
+    await wait_cycles(env, 40)
+    await deliver(env, rx, [ack(peer, psn + 1, psn, first.header.t1)],
+                  "BACK reporting the push received, not acknowledged")
+
+    # Answer every attempt RNR
+    copy = first
+    for attempt in range(lay.RNR_RETRY_LIMIT):
+        await wait_cycles(env, 100)
+        await deliver(env, rx, [nack(peer, lay.NK_RNR, copy, attempt, delay=1)],
+                      f"RNR NACK of attempt {attempt}")
+        await wait_until(env, lambda: any(p.header.attempt == attempt + 1 for p, _ in
+                                          sent(env, conn, lay.PT_PUSH, psn)), 4000,
+                         f"retry of attempt {attempt + 1}", step=5)
+        copy = [p for p, _ in sent(env, conn, lay.PT_PUSH, psn)
+                if p.header.attempt == attempt + 1][0]
+        delivered(env, peer, copy, retry=1)
+    await wait_cycles(env, 100)
+    txn.expected = (lay.ST_RETRY_EXHAUSTED, 0, 11)
+    _, taken = await deliver(env, rx, [nack(peer, lay.NK_RNR, copy, lay.RNR_RETRY_LIMIT, delay=1)],
+                             f"RNR NACK of attempt {lay.RNR_RETRY_LIMIT}")
+    await wait_cycles(env, int(13_500 / CYCLE_NS))
+    text = "RNR NACK of attempt 7"
+    check_prompt_completion(env, txn, taken, lay.ST_RETRY_EXHAUSTED, 0, text)
+    resyncs = sent(env, conn, lay.PT_RESYNC, psn)
+    check_resync_resends(env, resyncs, taken, rto, resyncs[0][0].header.t1 if resyncs else 0, text)
+    again = sent(env, conn, lay.PT_PUSH, psn, after=taken + FREE_MARGIN)
+    env.model.check(not again, f"{text}: push copies (attempt, cycle) "
+                    f"{[(p.header.attempt, c) for p, c in again]} sent after the NACK at cycle "
+                    f"{taken}")
+    env.model.assert_clean()
+
+    await close_psn(env, rx, peer, psn, resyncs[-1][0].header.t1, text)
+    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, psn, first.header.rsn)], text)
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nack_behind_open_push(dut):
+    """A CIE NACK for the second of two pushes completes it right after the first, which
+    completes when the peer acknowledges it, never before."""
+    env, rx = await start(dut, 6108)
+    await set_params(env, rto_min=PARAM_MAX, probe_min=PARAM_MAX, lost_nack_timeout=PARAM_MAX,
+                     reorder_window=PARAM_MAX)
+    conn = 44
+    peer = await connect(env, conn)
+    (first, _), (second, _) = await push(env, peer, 2, length=11)
+    psn = first.header.psn
+    txns = [delivered(env, peer, first), delivered(env, peer, second)]
+    await wait_cycles(env, 40)
+    await deliver(env, rx, [ack(peer, psn + 2, psn, second.header.t1)],
+                  "BACK reporting both pushes received, none acknowledged")
+    await wait_cycles(env, 100)
+    txns[1].expected = (lay.ST_CIE, 33, 11)
+    await deliver(env, rx, [nack(peer, lay.NK_CIE, second, 0, code=33)],
+                  "CIE NACK of the second push, code 33")
+    await wait_cycles(env, 2000)
+    env.model.check(txns[1].completion is None, "the second push completed before the first")
+    resyncs = sent(env, conn, lay.PT_RESYNC, psn + 1)
+    env.model.check(resyncs, "no resync for the second push")
+
+    # Acknowledge the first push only
+    txns[0].expected = (lay.ST_SUCCESS, 0, 11)
+    _, acked = await deliver(env, rx, [ack(peer, psn + 2, psn + 1, second.header.t1)],
+                             "ACK of the first push")
+    await wait_cycles(env, PROMPT_CYCLES)
+    for txn in txns:
+        done = txn.completion
+        cocotb.log.info("%s: %s at cycle %s", txn.name(),
+                        lay.STATUS_NAMES[done.status] if done else "open",
+                        txn.completion_cycle)
+        env.model.check(done is not None, f"{txn.name()} not completed {PROMPT_CYCLES} cycles "
+                        f"after the ACK of the first push at cycle {acked}")
+    env.model.assert_clean()
+
+    # Close the second PSN
+    await close_psn(env, rx, peer, psn + 1, resyncs[-1][0].header.t1, "second push")
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_teardown_after_cie_nack(dut):
     """A teardown 0 to 3,000 cycles after a CIE NACK was counted leaves the push completed
     with CIE and its code, with and without a BACK before the NACK."""
@@ -845,6 +937,8 @@ KNOWN_ISSUES = {
         "and a second EQ_RESYNC_SENT for the push, which had completed with CIE",
     "test_cie_nack_on_rnr_retry": "a CIE NACK for an RNR retry leaves the push without a "
         "completion for 24 us, and its resync is sent once and never resent",
+    "test_rnr_nack_of_attempt_7": "an RNR NACK of attempt 7 leaves the push without a "
+        "completion for 13.5 us, and its resync is sent once and never resent",
     "test_teardown_after_cie_nack": "a teardown up to 1,000 cycles after a counted CIE NACK "
         "completes the push TORN_DOWN with code 0, against CIE with the NACK's code",
     "test_probe_after_send": "two unanswered pushes are not probed within 10 us with PROBE_MIN "
@@ -876,6 +970,8 @@ TESTS = [
     "test_cie_nack_unreported",
     "test_cie_nack_retry_limit",
     "test_cie_nack_on_rnr_retry",
+    "test_rnr_nack_of_attempt_7",
+    "test_cie_nack_behind_open_push",
     "test_teardown_after_cie_nack",
     "test_probe_after_send",
     "test_timeout_behind_reorder_window",
