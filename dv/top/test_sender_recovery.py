@@ -513,12 +513,13 @@ async def probe_round(env, rx, peer, probe, text):
     """Two pushes that the peer never answers are probed, newest first, every probe time."""
     pushes = await push(env, peer, 2)
     newest = pushes[-1][0]
-    await wait_cycles(env, int((2 * (probe + TIMER_SLACK_NS) + 500) / CYCLE_NS))
+    watch_ns = 2 * (probe + TIMER_SLACK_NS) + 500
+    await wait_cycles(env, int(watch_ns / CYCLE_NS))
     copies = resends(env, peer.conn, pushes)
     cocotb.log.info("%s: resends (PSN, T1 after the newest push) %s", text,
                     [(p.header.psn, since(p.header.t1, newest.header.t1)) for p, _ in copies])
-    env.model.check(len(copies) >= 2, f"{text}: {len(copies)} resends in "
-                    f"{2 * (probe + TIMER_SLACK_NS)} ns, expected a probe every {probe} ns")
+    env.model.check(len(copies) >= 2, f"{text}: {len(copies)} resends in {watch_ns} ns, "
+                    f"expected a probe every {probe} ns")
     previous = newest.header.t1
     for index, (copy, _) in enumerate(copies[:2]):
         gap = since(copy.header.t1, previous)
@@ -542,7 +543,7 @@ async def probe_round(env, rx, peer, probe, text):
 async def test_probe_after_send(dut):
     """Two unanswered pushes are probed every PROBE_MIN, after an RTT sample and without one."""
     env, rx = await start(dut, 6201)
-    probe = 4000
+    probe = 3000
     await set_params(env, probe_min=probe, rto_min=60_000, lost_nack_timeout=PARAM_MAX)
 
     # Take an RTT sample of about 150 ns from a completed push
@@ -557,7 +558,8 @@ async def test_probe_after_send(dut):
     await probe_round(env, rx, peer, probe, "after an RTT sample")
 
     # Probe a connection that has no RTT sample, with the retransmit timeout at its maximum
-    await set_params(env, rto_min=PARAM_MAX)
+    probe = 6000
+    await set_params(env, probe_min=probe, rto_min=PARAM_MAX)
     peer = await connect(env, 41)
     await probe_round(env, rx, peer, probe, "without an RTT sample")
     env.model.assert_clean()
@@ -941,8 +943,8 @@ KNOWN_ISSUES = {
         "completion for 13.5 us, and its resync is sent once and never resent",
     "test_teardown_after_cie_nack": "a teardown up to 1,000 cycles after a counted CIE NACK "
         "completes the push TORN_DOWN with code 0, against CIE with the NACK's code",
-    "test_probe_after_send": "two unanswered pushes are not probed within 10 us with PROBE_MIN "
-        "4,000 ns, with or without an RTT sample",
+    "test_probe_after_send": "two unanswered pushes are not probed within 8.5 us with PROBE_MIN "
+        "3,000 ns after an RTT sample, nor within 14.5 us with 6,000 ns and no RTT sample",
     "test_timeout_behind_reorder_window": "a push behind a reported one is resent 12,735 ns after "
         "it left, after the reorder window, against RTO_MIN 2,500 ns",
     "test_timeout_behind_lost_nack_time": "a push sent while the acknowledged base trails is "
