@@ -210,6 +210,13 @@ def check_resync_resends(env, copies, taken_cycle, rto, earliest_t1, text):
                         f"of {timeout} ns")
 
 
+async def check_only_resync_held(env, text):
+    """Only the resync's descriptor is taken once the NACK has ended every copy of the push."""
+    level = await env.regs["u"].read_ok(reg.DESC_LEVEL)
+    env.model.check(level == CFG.pool - 1, f"{text}: DESC_LEVEL {level} while the resync is in "
+                    f"flight, expected {CFG.pool - 1}")
+
+
 async def close_psn(env, rx, peer, psn, echo_t1, text):
     """Acknowledge a PSN, then check that nothing of it is sent again."""
     _, cycle = await deliver(env, rx, [ack(peer, psn + 1, psn + 1, echo_t1)],
@@ -250,6 +257,8 @@ async def cie_nack(dut, seed, reported, conn, rto=4000, lost_nack=PARAM_MAX):
     again = sent(env, conn, lay.PT_PUSH, psn, after=taken + FREE_MARGIN)
     env.model.check(not again, f"{text}: push of PSN {psn} resent at cycles "
                     f"{[c for _, c in again]} after the NACK ended it at cycle {taken}")
+    if reported:
+        await check_only_resync_held(env, text)
     env.model.assert_clean()
 
     # Close the PSN, then check the error queue and counters
@@ -353,6 +362,7 @@ async def test_cie_nack_on_rnr_retry(dut):
     env.model.check(not again, f"{text}: push copies (attempt, cycle) "
                     f"{[(p.header.attempt, c) for p, c in again]} sent after the NACK at cycle "
                     f"{taken}")
+    await check_only_resync_held(env, text)
     env.model.assert_clean()
 
     await close_psn(env, rx, peer, psn, resyncs[-1][0].header.t1, text)
@@ -402,6 +412,7 @@ async def test_rnr_nack_of_attempt_7(dut):
     env.model.check(not again, f"{text}: push copies (attempt, cycle) "
                     f"{[(p.header.attempt, c) for p, c in again]} sent after the NACK at cycle "
                     f"{taken}")
+    await check_only_resync_held(env, text)
     env.model.assert_clean()
 
     await close_psn(env, rx, peer, psn, resyncs[-1][0].header.t1, text)
