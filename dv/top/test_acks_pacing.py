@@ -1,0 +1,553 @@
+"""ACK building and pacing time at the top level"""
+
+import math
+import sys
+import warnings
+from collections import deque
+from pathlib import Path
+from types import SimpleNamespace
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path[:0] = [str(HERE), str(HERE.parent)]
+
+import cocotb  # noqa: E402
+from cocotb.triggers import ClockCycles  # noqa: E402
+
+from model import layouts as lay  # noqa: E402
+from model import registers as reg  # noqa: E402
+from model import rue_ref  # noqa: E402
+from model.transport import Answer, Delivery  # noqa: E402
+from model.wire import Sent  # noqa: E402
+
+from env.bench import FLAG_TX_VALID  # noqa: E402
+from env.environment import Environment  # noqa: E402
+from env.harness import run_harness  # noqa: E402
+from env.regbus import DEFAULT_CWND, DEFAULT_TARGET  # noqa: E402
+from test_lossy import Peer  # noqa: E402
+from test_top import CFG  # noqa: E402
+
+warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
+
+CYCLE_NS = 2.5
+ONE_PACKET = 1 << 16
+
+# Offer times are read once per cycle and NIC time steps by 2 or 3 ns
+OFFER_SLACK_NS = 3
+
+# Calendar horizon of the specification, 1,024 slots of 32 ns
+HORIZON_NS = 1024 * 32
+
+# Time from a header's first offer on tx_tdata within which the ACK it carries must be built
+BUILD_SLACK_NS = 40
+
+
+class OfferWatch:
+    """Notes the cycle and NIC time in which each header is first offered on tx_tdata.
+
+    It runs ahead of the instance's agents each cycle, so a packet carries its offer time
+    by the time the packet sink hands it on.
+    """
+
+    def __init__(self, env, name="u"):
+        self.env = env
+        endpoint = env.endpoints[name]
+        self.ports = endpoint.ports
+        self.sink = endpoint.packet_sink
+        self.pending = None
+        self.starts = deque()
+        self.between_beats = False
+        forward = self.sink.forward
+
+        def stamp(source, packet):
+            packet.offer_cycle, packet.offer_ns = self.starts.popleft()
+            forward(source, packet)
+
+        self.sink.forward = stamp
+        env.loop.agents.insert(0, self)
+
+    def drive(self, loop):
+        pass
+
+    def sample(self, loop):
+        self.ports.sample()
+        valid = self.ports.flags & FLAG_TX_VALID
+        if not valid:
+            return
+        if not self.between_beats and self.pending is None:
+            self.pending = (loop.cycle, loop.now_ns())
+        if self.sink.ready:
+            if self.between_beats:
+                self.between_beats = False
+            else:
+                self.starts.append(self.pending)
+                self.pending = None
+                self.between_beats = not int(self.ports.tx_tlast.value)
+
+
+class ScriptPeer(Peer):
+    """The far end of one connection of the single instance, played by the test."""
+
+    def __init__(self, env, conn, peer_id):
+        super().__init__(env, conn, peer_id)
+        self.pushes = {}
+        self.acked = 0
+        self.on_push = None
+        self.acks = []
+        self.sent_acks = []
+        forward = env.endpoints["u"].packet_sink.forward
+
+        def watch(source, packet):
+            forward(source, packet)
+            self.block_sent(packet)
+
+        env.endpoints["u"].packet_sink.forward = watch
+        on_rx = env.wire.on_rx
+
+        def received(inst, sender, packet, rx_ns):
+            if packet.is_ack():
+                self.acks.append((packet, rx_ns, env.loop.cycle))
+            return on_rx(inst, sender, packet, rx_ns)
+
+        env.wire.on_rx = received
+
+    def restart(self):
+        """Forget the block's packets, for a new incarnation of the connection."""
+        self.pushes = {}
+        self.acked = 0
+        self.data_base = 0
+        self.req_base = 0
+        self.next_rsn = 0
+
+    def block_sent(self, packet):
+        h = packet.header
+        if packet.ptype != lay.PT_PUSH or h.src_conn != self.conn or h.psn in self.pushes:
+            return
+        self.pushes[h.psn] = packet
+        if self.on_push:
+            self.on_push(packet)
+
+    def push(self, txn, at=None):
+        """Send a push of the peer, as the wire checker expects a sender to record it."""
+        packet = self.header(lay.PT_PUSH, psn=txn.psn, rsn=txn.rsn, itt_idx=txn.itt_idx,
+                             length=txn.length, handle=txn.handle)
+        h = packet.header
+        flow = self.env.wire.flow("peer", self.peer_id)
+        flow.data.setdefault(h.psn, Sent(lay.PT_PUSH, h.rsn, h.itt_idx, h.length, h.handle, 0,
+                                         self.env.loop.now_ns(), txn=txn))
+        self.env.feed.inject(packet, self.env.loop.cycle if at is None else at)
+        return packet
+
+    def acknowledge(self, upto, echo_t1, at=None):
+        """Report the block's data PSNs below upto received and acknowledged."""
+        model = self.env.model
+        loop = self.env.loop
+        for psn in range(self.acked, upto):
+            packet = self.pushes[psn]
+            txn = model.initiator_txn("u", self.conn, packet.header.rsn)
+            if txn is not None and txn.expected is None:
+                # The test is the target ULP here, so it records the delivery and answer
+                txn.deliveries.append(Delivery(loop.cycle, loop.now_ns(), 0, 0, 0, psn))
+                txn.answers.append(Answer(lay.RSP_SUCCESS, loop.now_ns()))
+                txn.expected = (lay.ST_SUCCESS, 0, txn.length)
+        self.acked = max(self.acked, upto)
+        self.data_base = upto
+        self.last_t1 = echo_t1
+        packet = self.ack()
+        self.env.feed.inject(packet, loop.cycle if at is None else at)
+        return packet
+
+    def acknowledge_at(self, packet, rtt_ns):
+        """Acknowledge a push of the block so that the ACK is received rtt_ns after its T1."""
+        loop = self.env.loop
+        wait = (packet.header.t1 + rtt_ns - loop.now_ns() + lay.TIME_HALF) % lay.TIME_MOD - lay.TIME_HALF
+        due = loop.cycle + max(1, math.ceil(wait / CYCLE_NS))
+        return self.acknowledge(packet.header.psn + 1, packet.header.t1, due)
+
+    def close(self):
+        """The peer's own transactions end with the block's answers, which the test saw."""
+        for txn in self.env.model.transactions:
+            if txn.inst == "peer" and txn.completion is None and txn.expected is not None:
+                txn.completion = SimpleNamespace(status=txn.expected[0])
+
+
+async def start(dut, seed, conn, peer_id, ordered=False, cwnd=DEFAULT_CWND, fabric=DEFAULT_TARGET,
+                endpoint=DEFAULT_TARGET, params=None):
+    env = Environment(dut, CFG, seed, pair=False)
+    await env.start()
+    bus = env.regs["u"]
+    for name, value in (params or {}).items():
+        await bus.write_ok(getattr(reg, name.upper()), value)
+    if params:
+        cocotb.log.info("parameters: %s", ", ".join(f"{k} {v}" for k, v in params.items()))
+    env.model.set_up("peer", peer_id, conn, ordered, "u")
+    await connect(env, conn, peer_id, ordered, cwnd, fabric, endpoint)
+    env.watchdog_cycles = 200_000
+    return env, ScriptPeer(env, conn, peer_id)
+
+
+async def connect(env, conn, peer_id, ordered, cwnd=DEFAULT_CWND, fabric=DEFAULT_TARGET,
+                  endpoint=DEFAULT_TARGET):
+    env.model_set_up("u", conn, peer_id, ordered, "peer")
+    env.wire.forget_flow("peer", peer_id)
+    await env.regs["u"].set_up(conn, peer_id, ordered, cwnd=cwnd, fabric=fabric, endpoint=endpoint)
+    cocotb.log.info("connection %d set up to peer %#x, %s, window %d/65536 packets", conn, peer_id,
+                    "ordered" if ordered else "unordered", cwnd)
+
+
+async def wait_until(env, condition, limit_cycles, text, step=10):
+    start_cycle = env.loop.cycle
+    while not condition():
+        env.model.require(env.loop.cycle - start_cycle <= limit_cycles,
+                          f"{text} not seen within {limit_cycles} cycles")
+        await ClockCycles(env.dut.clk, step)
+
+
+async def wait_ns(env, when_ns):
+    while env.loop.now_ns() < when_ns:
+        await ClockCycles(env.dut.clk, 1)
+
+
+def sent_of(env, ptype, conn, since=0):
+    return [p for p in env.transmitted["u"][since:] if p.ptype == ptype and p.header.src_conn == conn]
+
+
+def acks_of(env, conn, since=0):
+    return [p for p in env.transmitted["u"][since:] if p.is_ack() and p.header.src_conn == conn]
+
+
+def full_ns(env, low):
+    """The 64-bit NIC time, at or before now, whose low 32 bits are low."""
+    now = env.loop.now_ns()
+    return now - (now - low) % lay.TIME_MOD
+
+
+def hold_transmit(env, held):
+    env.endpoints["u"].packet_sink.readiness.probability = 0.0 if held else 1.0
+    cocotb.log.info("tx_tready %s at cycle %d", "held low" if held else "high again", env.loop.cycle)
+
+
+async def finish(env, peer, limit_cycles=100_000):
+    """Wait for the block's transactions, then run the model's end checks and the counters."""
+    await wait_until(env, lambda: not [t for t in env.model.open_transactions() if t.inst == "u"]
+                     and env.initiator("u").idle() and env.target("u").idle(), limit_cycles,
+                     "the end of the block's transactions", step=100)
+    peer.close()
+    await env.wait_quiet()
+    env.model.final_check()
+    await env.check_counters("u", clean=False)
+    env.model.assert_clean()
+    cocotb.log.info("end checks done: %s", env.progress_line())
+
+
+# ACKs and NACKs built when they are offered
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_ack_built_at_offer(dut):
+    """An ACK that waits behind a stalled transmit stream reports the state when it is offered."""
+    conn, peer_id = 21, 0x166
+    env, peer = await start(dut, 3001, conn, peer_id,
+                            params=dict(ack_count=0xFF, ack_timeout=0xFFFFFF))
+    OfferWatch(env)
+    answered = env.target("u")
+
+    # Stall the transmit stream behind the block's own pushes
+    hold_transmit(env, True)
+    for index in range(4):
+        env.initiator("u").add(conn, lay.OP_PUSH, 256, 0x7000 + index)
+    await wait_until(env, lambda: env.initiator("u").idle(), 2000, "the block's pushes taken")
+    await ClockCycles(env.dut.clk, 200)
+
+    # Push R+1, then R, both answered with success
+    first = peer.request(lay.OP_PUSH, 200, 0x5678, 0, 0)
+    later = peer.request(lay.OP_PUSH, 300, 0x1234, 1, 1)
+    peer.push(later)
+    await ClockCycles(env.dut.clk, 20)
+    head = peer.push(first)
+    await wait_until(env, lambda: answered.answered == 2, 2000, "both answers")
+    rx_ns = env.wire.flow("peer", peer_id).t1_rx[head.header.t1]
+    cocotb.log.info("PSN 1 then PSN 0 received, PSN 0 at %d ns, both answered by cycle %d", rx_ns,
+                    env.loop.cycle)
+    env.model.check(not acks_of(env, conn), "an ACK left with tx_tready low")
+
+    # Open the stream 800 ns after PSN 0 arrived
+    await wait_ns(env, full_ns(env, rx_ns) + 800)
+    since = len(env.transmitted["u"])
+    hold_transmit(env, False)
+    await ClockCycles(env.dut.clk, 2000)
+    acks = acks_of(env, conn, since)
+    for ack in acks:
+        h = ack.header
+        cocotb.log.info("%s offered at %d ns: rcv_base %d ack_base %d echo_t1 %d residence %d ns",
+                        lay.PACKET_NAMES[ack.ptype], ack.offer_ns, h.rcv_base, h.ack_base,
+                        h.echo_t1, h.residence)
+    env.model.check(len(acks) == 1, f"{len(acks)} ACKs after the stream opened, expected one")
+    if acks:
+        ack = acks[0]
+        h = ack.header
+        env.model.check(ack.ptype == lay.PT_BACK and h.rcv_base == 2 and h.ack_base == 2,
+                        f"first ACK {ack.describe()}, expected a BACK with rcv_base and ack_base 2")
+        env.model.check(h.echo_t1 == head.header.t1, f"echo_t1 {h.echo_t1}, expected the T1 "
+                        f"{head.header.t1} of PSN 0")
+        expected = (ack.offer_ns - rx_ns) % lay.TIME_MOD
+        env.model.check(expected - BUILD_SLACK_NS <= h.residence <= expected + OFFER_SLACK_NS,
+                        f"residence {h.residence} ns, but the ACK was offered {expected} ns after "
+                        "the echoed packet arrived")
+
+    # Let the peer acknowledge the block's pushes
+    pushes = sorted(peer.pushes)
+    peer.acknowledge(len(pushes), peer.pushes[pushes[-1]].header.t1)
+    await finish(env, peer)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_nack_slot_replaced(dut):
+    """A second out-of-window NACK owed behind a stalled stream replaces the first."""
+    conn, peer_id = 22, 0x177
+    env, peer = await start(dut, 3002, conn, peer_id, ordered=True)
+    OfferWatch(env)
+
+    # Stall the transmit stream behind six of the block's pushes
+    hold_transmit(env, True)
+    for index in range(6):
+        env.initiator("u").add(conn, lay.OP_PUSH, 128, 0x8000 + index)
+    await wait_until(env, lambda: env.initiator("u").idle(), 2000, "the block's pushes taken")
+    await ClockCycles(env.dut.clk, 200)
+    txns = [peer.request(lay.OP_PUSH, 100 + psn, 0x9000 + psn, psn, psn) for psn in range(4)]
+
+    # Two pushes above the data window, 30 cycles apart
+    for distance in (200, 300):
+        packet = peer.header(lay.PT_PUSH, psn=distance, rsn=distance, itt_idx=distance % 64,
+                             length=64, handle=0xA000 + distance)
+        env.feed.inject(packet)
+        await ClockCycles(env.dut.clk, 30)
+
+    # A held push, then two that are refused for order
+    for txn in (txns[3], txns[1], txns[2]):
+        peer.push(txn)
+        await ClockCycles(env.dut.clk, 30)
+    await ClockCycles(env.dut.clk, 200)
+    env.model.check(not sent_of(env, lay.PT_NACK, conn), "a NACK left with tx_tready low")
+    since = len(env.transmitted["u"])
+    hold_transmit(env, False)
+    await ClockCycles(env.dut.clk, 2000)
+    nacks = sent_of(env, lay.PT_NACK, conn, since)
+    cocotb.log.info("NACKs after the stream opened: %s",
+                    [(n.header.nack_kind, n.header.psn, n.header.rsn) for n in nacks])
+    window = [n.header.psn for n in nacks if n.header.nack_kind == lay.NK_OUT_OF_WINDOW]
+    order = [n.header.psn for n in nacks if n.header.nack_kind == lay.NK_ORDER_WAIT]
+    env.model.check(window == [300], f"out-of-window NACKs for PSNs {window}, expected one for "
+                    "the second arrival, PSN 300")
+    env.model.check(order == [2], f"order-wait NACKs for PSNs {order}, expected one for the "
+                    "second refused copy, PSN 2")
+    counters = await env.regs["u"].counters()
+    for index, value in ((reg.CNT_RX_OUT_OF_WINDOW, 2), (reg.CNT_RX_DROP_ORDER, 2)):
+        env.model.check(counters[index] == value, f"{reg.COUNTER_NAMES[index]} reads "
+                        f"{counters[index]}, expected {value}")
+
+    # Fill the gap, so the held push is delivered, and acknowledge the block's pushes
+    for txn in txns[:3]:
+        peer.push(txn)
+        await ClockCycles(env.dut.clk, 30)
+    await wait_until(env, lambda: all(t.answers for t in txns), 4000, "all four answers")
+    pushes = sorted(peer.pushes)
+    peer.acknowledge(len(pushes), peer.pushes[pushes[-1]].header.t1)
+    await finish(env, peer)
+
+
+# Pacing time
+
+# Hold every window still, so each result keeps the interval that the RTT gives
+STILL = dict(rue_increase=32_768 << 16, rue_gain=0)
+STILL_PARAMS = rue_ref.Params(additive_increase=0, fabric_gain=0, endpoint_gain=0)
+
+
+def first_result(packet, rx_ns, cwnd):
+    """The rate result of the first ACK after set-up, from the rate-update rules."""
+    state = rue_ref.State(cwnd, cwnd, 0, 0, DEFAULT_TARGET, DEFAULT_TARGET)
+    event = rue_ref.Event(rue_ref.ACK, 1, packet.header.t1, rx_ns % lay.TIME_MOD, 0, state)
+    return rue_ref.update(STILL_PARAMS, event)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_pacing_time_from_offer(dut):
+    """Each paced push's pacing time is one interval after the previous push was offered."""
+    conn, peer_id = 23, 0x188
+    cwnd = ONE_PACKET // 2
+    env, peer = await start(dut, 3101, conn, peer_id, cwnd=cwnd, params=STILL)
+    OfferWatch(env)
+    rtt_ns = 2010
+    count = 8
+    for index in range(count):
+        env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xB000 + index)
+
+    # Acknowledge every push one RTT after its T1
+    peer.on_push = lambda packet: peer.acknowledge_at(packet, rtt_ns)
+    await wait_until(env, lambda: len(peer.acks) >= 1, 4000, "the first ACK", step=1)
+    ack, rx_ns, _ = peer.acks[0]
+    result = first_result(peer.pushes[0], rx_ns, cwnd)
+    pace = result.pace
+    cocotb.log.info("first ACK received at %d ns: RTT %d ns, paced %d, interval %d ns", rx_ns,
+                    result.state.rtt, result.paced, pace)
+    env.model.require(result.paced and pace, "the first result does not pace the connection")
+    rtt_ns = result.state.rtt
+    await wait_until(env, lambda: len(peer.pushes) == count, 20_000, "all pushes")
+
+    # Keep the RTT samples at the first one, so the interval stays put
+    samples = [(rx - ack.header.echo_t1) % lay.TIME_MOD for ack, rx, _ in peer.acks]
+    cocotb.log.info("RTT samples of the ACKs, ns: %s", samples)
+    env.model.check(all(rtt_ns <= s < rtt_ns + 8 for s in samples),
+                    f"RTT samples {samples} move the estimate off {rtt_ns} ns")
+    pushes = [peer.pushes[psn] for psn in range(count)]
+    for packet in pushes:
+        h = packet.header
+        cocotb.log.info("push psn %d: T1 %d, offered at %d ns (%d ns after its T1)", h.psn, h.t1,
+                        packet.offer_ns, (packet.offer_ns - h.t1) % lay.TIME_MOD)
+
+    # The first paced push may leave at once, every later one is timed from it
+    for before, after in zip(pushes[1:], pushes[2:]):
+        due = (before.offer_ns + pace) % lay.TIME_MOD
+        t1 = after.header.t1
+        shift = (t1 - due + lay.TIME_HALF) % lay.TIME_MOD - lay.TIME_HALF
+        env.model.check(abs(shift) <= OFFER_SLACK_NS, f"psn {after.header.psn}: T1 {t1} is "
+                        f"{shift} ns from its pacing time {due}, one interval of {pace} ns after "
+                        f"psn {before.header.psn} was offered at {before.offer_ns % lay.TIME_MOD}")
+        early = due - after.offer_ns % lay.TIME_MOD
+        early = (early + lay.TIME_HALF) % lay.TIME_MOD - lay.TIME_HALF
+        env.model.check(early <= OFFER_SLACK_NS, f"psn {after.header.psn} offered {early} ns "
+                        "before its pacing time")
+    await finish(env, peer)
+
+
+async def paced_at_horizon(env, peer, conn, count):
+    """Send the first push, acknowledge it after 1 us, and wait for the first paced push."""
+    cwnd = ONE_PACKET // 64
+    for index in range(count):
+        env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xC000 + index)
+    peer.on_push = lambda packet: peer.acknowledge_at(packet, 1000) if packet.header.psn == 0 else None
+    await wait_until(env, lambda: len(peer.acks) >= 1, 4000, "the first ACK")
+    _, rx_ns, _ = peer.acks[0]
+    result = first_result(peer.pushes[0], rx_ns, cwnd)
+    cocotb.log.info("first ACK received at %d ns: RTT %d ns, paced %d, interval %d ns", rx_ns,
+                    result.state.rtt, result.paced, result.pace)
+    env.model.require(result.paced and result.pace > HORIZON_NS,
+                      f"interval {result.pace} ns, expected one beyond the calendar's horizon")
+    await wait_until(env, lambda: 1 in peer.pushes, 4000, "the first paced push")
+    paced = peer.pushes[1]
+    cocotb.log.info("first paced push offered at %d ns, %d ns after the ACK", paced.offer_ns,
+                    paced.offer_ns - rx_ns)
+    return result, paced
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_pacing_new_incarnation(dut):
+    """A connection torn down while paced beyond the horizon sends at once after a new set-up."""
+    conn, peer_id = 24, 0x199
+    env, peer = await start(dut, 3102, conn, peer_id, cwnd=ONE_PACKET // 64, params=STILL)
+    OfferWatch(env)
+    await paced_at_horizon(env, peer, conn, 3)
+    await ClockCycles(env.dut.clk, 200)
+
+    # Tear down with the third push waiting for its pacing time
+    env.model.tearing_down("u", conn)
+    await env.regs["u"].tear_down(conn)
+    start_cycle = env.loop.cycle
+    while (await env.regs["u"].read_connection(conn))["state"] != lay.CONN_IDLE:
+        env.model.require(env.loop.cycle - start_cycle < 40_000, f"connection {conn} never IDLE")
+        await ClockCycles(env.dut.clk, 20)
+    env.model.tear_down("u", conn)
+    cocotb.log.info("connection %d IDLE at cycle %d", conn, env.loop.cycle)
+
+    # Set up again with a window of 128 packets and push at once
+    peer.restart()
+    peer.on_push = lambda packet: peer.acknowledge_at(packet, 1000)
+    await connect(env, conn, peer_id, False, cwnd=128 * ONE_PACKET)
+    setup_ns = env.loop.now_ns()
+    for index in range(3):
+        env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xD000 + index)
+    await wait_until(env, lambda: env.initiator("u").idle(), 2000, "the new pushes taken")
+    taken = env.model.initiator_txn("u", conn, 0).accept_ns
+    await wait_until(env, lambda: 0 in peer.pushes, 40_000, "the first push of the new set-up")
+    first = peer.pushes[0]
+    cocotb.log.info("first push after the new set-up offered %d ns after the set-up, %d ns after "
+                    "it was taken", first.offer_ns - setup_ns, first.offer_ns - taken)
+    env.model.check(first.offer_ns - taken <= 2000, f"the first push of the new set-up left "
+                    f"{first.offer_ns - taken} ns after it was taken, expected at once")
+    await finish(env, peer)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_pacing_window_lifted(dut):
+    """A result that lifts the window above one packet keeps the pacing time beyond the horizon."""
+    conn, peer_id = 25, 0x1AA
+    env, peer = await start(dut, 3103, conn, peer_id, cwnd=ONE_PACKET // 64, params=STILL)
+    OfferWatch(env)
+    result, paced = await paced_at_horizon(env, peer, conn, 4)
+    due_ns = paced.offer_ns + result.pace
+
+    # Let the next ACK grow the window by one packet, which clears paced
+    await env.regs["u"].write_ok(reg.RUE_INCREASE, 32_768 << 16 | 4096)
+    lifted = rue_ref.update(rue_ref.Params(additive_increase=4096, fabric_gain=0, endpoint_gain=0),
+                            rue_ref.Event(rue_ref.ACK, 1, paced.header.t1,
+                                          (paced.header.t1 + 1000) % lay.TIME_MOD, 0, result.state))
+    cocotb.log.info("ACK of two packets: window %d/65536 packets, paced %d", lifted.cwnd,
+                    lifted.paced)
+    env.model.require(not lifted.paced, "the second result still paces the connection")
+    peer.on_push = lambda packet: peer.acknowledge_at(packet, 1000)
+    peer.acknowledge_at(paced, 1000)
+    await wait_until(env, lambda: len(peer.acks) >= 2, 4000, "the second ACK")
+    _, rx_ns, _ = peer.acks[1]
+    cocotb.log.info("second ACK received at %d ns, pacing time %d ns after it", rx_ns,
+                    due_ns - rx_ns)
+    await wait_until(env, lambda: 2 in peer.pushes, 60_000, "the push after the window was lifted")
+    after = peer.pushes[2]
+    cocotb.log.info("next push offered %d ns after the ACK, %d ns from the pacing time",
+                    after.offer_ns - rx_ns, after.offer_ns - due_ns)
+    env.model.check(after.offer_ns >= due_ns - OFFER_SLACK_NS, f"the push after the window was "
+                    f"lifted left {due_ns - after.offer_ns} ns before the pacing time that the "
+                    f"previous paced push set, {due_ns - rx_ns} ns after the ACK")
+    await finish(env, peer)
+
+
+# Pytest entries, one build of the single instance for this module
+
+# Known issues: these fail on the design as it stands
+KNOWN_ISSUES = {
+    "test_ack_built_at_offer": "three ACKs leave when tx_tready rises, the first an EACK with "
+                               "rcv_base 0, ack_base 0 and a residence of 48 ns though it is "
+                               "offered 813 ns after the echoed push arrived, against one BACK "
+                               "that acknowledges both PSNs",
+    "test_nack_slot_replaced": "both out-of-window NACKs (PSNs 200 and 300) leave when tx_tready "
+                               "rises, against one for the second arrival",
+    "test_pacing_time_from_offer": "each paced push's T1 is one interval after the previous T1, "
+                                   "so it is 20 to 31 ns short of one interval after the previous "
+                                   "push was offered",
+    "test_pacing_new_incarnation": "the first push after a new set-up leaves 32 us after it is "
+                                   "taken, when the old incarnation's farthest calendar slot comes "
+                                   "round, against at once",
+    "test_pacing_window_lifted": "after a result that clears paced the next push leaves 31.8 us "
+                                 "after the ACK, 31.3 us before the pacing time that the previous "
+                                 "paced push set",
+}
+
+
+def known(name):
+    if name in KNOWN_ISSUES:
+        return pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
+    return name
+
+
+TESTS = [known(name) for name in [
+    "test_ack_built_at_offer",
+    "test_nack_slot_replaced",
+    "test_pacing_time_from_offer",
+    "test_pacing_new_incarnation",
+    "test_pacing_window_lifted",
+]]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_acks_pacing(testcase):
+    run_harness("test_acks_pacing", "tb_single", "top_acks_pacing", testcase, 256)
