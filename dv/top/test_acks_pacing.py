@@ -161,7 +161,8 @@ class ScriptPeer(Peer):
     def acknowledge_at(self, packet, rtt_ns):
         """Acknowledge a push of the block so that the ACK is received rtt_ns after its T1."""
         loop = self.env.loop
-        wait = (packet.header.t1 + rtt_ns - loop.now_ns() + lay.TIME_HALF) % lay.TIME_MOD - lay.TIME_HALF
+        wait = (packet.header.t1 + rtt_ns - loop.now_ns() + lay.TIME_HALF) % lay.TIME_MOD
+        wait -= lay.TIME_HALF
         due = loop.cycle + max(1, math.ceil(wait / CYCLE_NS))
         return self.acknowledge(packet.header.psn + 1, packet.header.t1, due)
 
@@ -210,7 +211,8 @@ async def wait_ns(env, when_ns):
 
 
 def sent_of(env, ptype, conn, since=0):
-    return [p for p in env.transmitted["u"][since:] if p.ptype == ptype and p.header.src_conn == conn]
+    return [p for p in env.transmitted["u"][since:]
+            if p.ptype == ptype and p.header.src_conn == conn]
 
 
 def acks_of(env, conn, since=0):
@@ -225,7 +227,8 @@ def full_ns(env, low):
 
 def hold_transmit(env, held):
     env.endpoints["u"].packet_sink.readiness.probability = 0.0 if held else 1.0
-    cocotb.log.info("tx_tready %s at cycle %d", "held low" if held else "high again", env.loop.cycle)
+    cocotb.log.info("tx_tready %s at cycle %d", "held low" if held else "high again",
+                    env.loop.cycle)
 
 
 async def finish(env, peer, limit_cycles=100_000):
@@ -260,7 +263,7 @@ async def test_ack_built_at_offer(dut):
     await wait_until(env, lambda: env.initiator("u").idle(), 2000, "the block's pushes taken")
     await ClockCycles(env.dut.clk, 200)
 
-    # Push R+1, then R, both answered with success
+    # Push PSN 1, then PSN 0
     first = peer.request(lay.OP_PUSH, 200, 0x5678, 0, 0)
     later = peer.request(lay.OP_PUSH, 300, 0x1234, 1, 1)
     peer.push(later)
@@ -317,14 +320,14 @@ async def test_nack_slot_replaced(dut):
     await ClockCycles(env.dut.clk, 200)
     txns = [peer.request(lay.OP_PUSH, 100 + psn, 0x9000 + psn, psn, psn) for psn in range(4)]
 
-    # Two pushes above the data window, 30 cycles apart
+    # Push twice above the data window
     for distance in (200, 300):
         packet = peer.header(lay.PT_PUSH, psn=distance, rsn=distance, itt_idx=distance % 64,
                              length=64, handle=0xA000 + distance)
         env.feed.inject(packet)
         await ClockCycles(env.dut.clk, 30)
 
-    # A held push, then two that are refused for order
+    # Send a held push and two refused ones
     for txn in (txns[3], txns[1], txns[2]):
         peer.push(txn)
         await ClockCycles(env.dut.clk, 30)
@@ -347,7 +350,7 @@ async def test_nack_slot_replaced(dut):
         env.model.check(counters[index] == value, f"{reg.COUNTER_NAMES[index]} reads "
                         f"{counters[index]}, expected {value}")
 
-    # Fill the gap, so the held push is delivered, and acknowledge the block's pushes
+    # Fill the gap and acknowledge the block's pushes
     for txn in txns[:3]:
         peer.push(txn)
         await ClockCycles(env.dut.clk, 30)
@@ -395,7 +398,7 @@ async def test_pacing_time_from_offer(dut):
     rtt_ns = result.state.rtt
     await wait_until(env, lambda: len(peer.pushes) == count, 20_000, "all pushes")
 
-    # Keep the RTT samples at the first one, so the interval stays put
+    # Check that the RTT samples keep the interval
     samples = [(rx - ack.header.echo_t1) % lay.TIME_MOD for ack, rx, _ in peer.acks]
     cocotb.log.info("RTT samples of the ACKs, ns: %s", samples)
     env.model.check(all(rtt_ns <= s < rtt_ns + 8 for s in samples),
@@ -406,7 +409,8 @@ async def test_pacing_time_from_offer(dut):
         cocotb.log.info("push psn %d: T1 %d, offered at %d ns (%d ns after its T1)", h.psn, h.t1,
                         packet.offer_ns, (packet.offer_ns - h.t1) % lay.TIME_MOD)
 
-    # The first paced push may leave at once, every later one is timed from it
+    # Check each pacing time against the previous offer
+    # The first paced push may leave at once, so the checks start with the second.
     for before, after in zip(pushes[1:], pushes[2:]):
         due = (before.offer_ns + pace) % lay.TIME_MOD
         t1 = after.header.t1
@@ -426,7 +430,8 @@ async def paced_at_horizon(env, peer, conn, count):
     cwnd = ONE_PACKET // 64
     for index in range(count):
         env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xC000 + index)
-    peer.on_push = lambda packet: peer.acknowledge_at(packet, 1000) if packet.header.psn == 0 else None
+    peer.on_push = lambda packet: (peer.acknowledge_at(packet, 1000) if packet.header.psn == 0
+                                   else None)
     await wait_until(env, lambda: len(peer.acks) >= 1, 4000, "the first ACK")
     _, rx_ns, _ = peer.acks[0]
     result = first_result(peer.pushes[0], rx_ns, cwnd)
@@ -487,7 +492,7 @@ async def test_pacing_window_lifted(dut):
     result, paced = await paced_at_horizon(env, peer, conn, 4)
     due_ns = paced.offer_ns + result.pace
 
-    # Let the next ACK grow the window by one packet, which clears paced
+    # Lift the window above one packet
     await env.regs["u"].write_ok(reg.RUE_INCREASE, 32_768 << 16 | 4096)
     lifted = rue_ref.update(rue_ref.Params(additive_increase=4096, fabric_gain=0, endpoint_gain=0),
                             rue_ref.Event(rue_ref.ACK, 1, paced.header.t1,

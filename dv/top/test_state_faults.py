@@ -1,4 +1,4 @@
-"""Answers across reset, modify against rate results, counters, NACK queries and walk lengths"""
+"""State faults at the top level"""
 
 import sys
 import warnings
@@ -264,7 +264,7 @@ async def test_modify_against_rate_result(dut):
         await wait_until(env, lambda: len(peer.pushes) == 3, 2000, "three pushes")
         await bus.stage(reg.CMD_FABRIC_TARGET, 100)
 
-        # An ACK with 40 us of fabric delay, and the modify command offset cycles after it
+        # Send a 40 us ACK and the modify command offset cycles after it
         due = env.loop.cycle + 40
         acks = [ack_with_delay(peer, 1, 40_000, due)]
         responses = []
@@ -282,7 +282,7 @@ async def test_modify_against_rate_result(dut):
         seen[offset] = issued
         await ClockCycles(env.dut.clk, 100)
 
-        # A holding ACK, then one with 5 us of fabric delay
+        # Send a holding ACK and a 5 us ACK
         for upto, delay_ns in ((2, 400), (3, 5000)):
             acks.append(ack_with_delay(peer, upto, delay_ns, env.loop.cycle + 20))
             await ClockCycles(env.dut.clk, 200)
@@ -349,8 +349,8 @@ async def test_bad_conn_drops_close(dut):
         return on_rx(inst, sender, packet, rx_ns)
 
     env.wire.on_rx = record
-    trials = [(kind, gap) for kind in ("unknown type", "wrong beat count", "connection past the count")
-              for gap in range(1, 12)]
+    kinds = ("unknown type", "wrong beat count", "connection past the count")
+    trials = [(kind, gap) for kind in kinds for gap in range(1, 12)]
     for kind, gap in trials:
         before = await bus.counters()
         packets = bad_packets(conn, peer_id, env.loop.now_ns())
@@ -371,8 +371,8 @@ async def test_bad_conn_drops_close(dut):
                         received)
         env.model.check(spacing == gap, f"{kind}: offered {spacing} cycles after the first drop, "
                         f"expected {gap}")
-        env.model.check(moved == 2, f"wrong source then {kind} {gap} cycles later: RX_DROP_BAD_CONN "
-                        f"moved by {moved}, expected 2")
+        env.model.check(moved == 2, f"wrong source then {kind} {gap} cycles later: "
+                        f"RX_DROP_BAD_CONN moved by {moved}, expected 2")
     await finish(env, peer)
 
 
@@ -400,7 +400,7 @@ async def test_nack_query_head(dut):
     answered = sorted(txns, key=lambda t: t.answers[0].now_ns if t.answers else 0)
     head = answered[0].psn
 
-    # One query, answered with the head's NACK alone
+    # Send one NACK query
     since = len(env.transmitted["u"])
     env.feed.inject(peer.header(lay.PT_NACK_QUERY, psn=0))
     await ClockCycles(env.dut.clk, 800)
@@ -409,7 +409,7 @@ async def test_nack_query_head(dut):
     env.model.check(answers == [(lay.NK_RNR, head)], f"query answered with {answers}, expected "
                     f"the RNR NACK of the head, PSN {head}, alone")
 
-    # Retry every push, answered with success this time
+    # Retry every push
     for txn in txns:
         env.feed.inject(peer.header(lay.PT_PUSH, psn=txn.psn, rsn=txn.rsn, itt_idx=txn.itt_idx,
                                     length=txn.length, handle=txn.handle, retry=1, attempt=1))
@@ -434,7 +434,7 @@ async def test_walk_pull_length(dut):
     pull = sent_of(env, lay.PT_PULL_REQ, conn)[0]
     env.model.check(pull.header.rsn == 1, f"first pull request has RSN {pull.header.rsn}")
 
-    # Pull data for RSN 1, whose completion waits for the push
+    # Send pull data for RSN 1
     data = peer.header(lay.PT_PULL_DATA, psn=0, rsn=1, itt_idx=pull.header.itt_idx, length=3313,
                        handle=0x5151)
     env.feed.inject(data)
@@ -443,7 +443,7 @@ async def test_walk_pull_length(dut):
     env.model.check(all(t.completion is None for t in txns), "a completion came before the push "
                     "was acknowledged")
 
-    # Tear down
+    # Tear the connection down
     env.model.tearing_down("u", conn)
     await env.regs["u"].tear_down(conn)
     start_cycle = env.loop.cycle
