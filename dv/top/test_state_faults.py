@@ -379,45 +379,54 @@ async def test_bad_conn_drops_close(dut):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_nack_query_head(dut):
     """A NACK query is answered with the NACK of the head of the NACK list alone."""
-    conn, peer_id = 34, 0x1DD
-    env, peer = await start(dut, 4301, conn, peer_id)
-    target = env.target("u")
-    target.policy = answer_rnr(1)
-    count = 5
-    txns = [peer.request(lay.OP_PUSH, 100 + psn, 0x3000 + psn, psn, 20 + psn)
-            for psn in range(count)]
-    for txn in txns:
-        peer.push(txn)
-        await ClockCycles(env.dut.clk, 20)
-    await wait_until(env, lambda: len(sent_of(env, lay.PT_NACK, conn)) >= count, 4000,
-                     f"{count} RNR NACKs")
-    await ClockCycles(env.dut.clk, 400)
-    nacks = sent_of(env, lay.PT_NACK, conn)
-    order = [n.header.psn for n in nacks]
-    cocotb.log.info("RNR NACKs sent once each, for PSNs %s", order)
-    env.model.check(sorted(order) == list(range(count)), f"NACKs for PSNs {order}, expected one "
-                    f"for each of PSNs 0 to {count - 1}")
-    answered = sorted(txns, key=lambda t: t.answers[0].now_ns if t.answers else 0)
-    head = answered[0].psn
+    first_conn, peer_base = 34, 0x1D0
+    env, peer = await start(dut, 4301, first_conn, peer_base)
+    env.target("u").policy = answer_rnr(1)
+    for trial, count in enumerate(range(2, 6)):
+        conn, peer_id = first_conn + trial, peer_base + trial
+        if trial:
+            env.model.set_up("peer", peer_id, conn, False, "u")
+            await connect(env, conn, peer_id, False)
+        peer.conn, peer.peer_id = conn, peer_id
+        peer.restart()
 
-    # Send one NACK query
-    since = len(env.transmitted["u"])
-    env.feed.inject(peer.header(lay.PT_NACK_QUERY, psn=0))
-    await ClockCycles(env.dut.clk, 800)
-    answers = [(n.header.nack_kind, n.header.psn) for n in sent_of(env, lay.PT_NACK, conn, since)]
-    cocotb.log.info("NACKs after the query: %s", answers)
-    env.model.check(answers == [(lay.NK_RNR, head)], f"query answered with {answers}, expected "
-                    f"the RNR NACK of the head, PSN {head}, alone")
+        # Push count times, each answered RNR once
+        txns = [peer.request(lay.OP_PUSH, 100 + psn, 0x3000 + psn, psn, 20 + psn)
+                for psn in range(count)]
+        for txn in txns:
+            peer.push(txn)
+            await ClockCycles(env.dut.clk, 20)
+        await wait_until(env, lambda: len(sent_of(env, lay.PT_NACK, conn)) >= count, 4000,
+                         f"{count} RNR NACKs")
+        await ClockCycles(env.dut.clk, 400)
+        order = [n.header.psn for n in sent_of(env, lay.PT_NACK, conn)]
+        cocotb.log.info("%d pushes, RNR NACKs sent for PSNs %s", count, order)
+        env.model.check(sorted(order) == list(range(count)), f"NACKs for PSNs {order}, expected "
+                        f"one for each of PSNs 0 to {count - 1}")
+        head = min(txns, key=lambda t: t.answers[0].now_ns if t.answers else 0).psn
 
-    # Retry every push
-    for txn in txns:
-        env.feed.inject(peer.header(lay.PT_PUSH, psn=txn.psn, rsn=txn.rsn, itt_idx=txn.itt_idx,
-                                    length=txn.length, handle=txn.handle, retry=1, attempt=1))
-        await ClockCycles(env.dut.clk, 20)
-    await wait_until(env, lambda: all(len(t.answers) == 2 for t in txns), 4000,
-                     "the answers to the retries")
-    await wait_until(env, lambda: any(a.header.ack_base == count for a in acks_of(env, conn)),
-                     4000, "the ACK of every push")
+        # Send one NACK query
+        since = len(env.transmitted["u"])
+        env.feed.inject(peer.header(lay.PT_NACK_QUERY, psn=0))
+        await ClockCycles(env.dut.clk, 800)
+        answers = [(n.header.nack_kind, n.header.psn)
+                   for n in sent_of(env, lay.PT_NACK, conn, since)]
+        cocotb.log.info("%d entries on the NACK list, NACKs after the query: %s", count, answers)
+        env.model.check(answers == [(lay.NK_RNR, head)], f"query with {count} entries on the NACK "
+                        f"list answered with {answers}, expected the RNR NACK of the head, PSN "
+                        f"{head}, alone")
+
+        # Retry every push
+        for txn in txns:
+            env.feed.inject(peer.header(lay.PT_PUSH, psn=txn.psn, rsn=txn.rsn,
+                                        itt_idx=txn.itt_idx, length=txn.length,
+                                        handle=txn.handle, retry=1, attempt=1))
+            await ClockCycles(env.dut.clk, 20)
+        await wait_until(env, lambda: all(len(t.answers) == 2 for t in txns), 4000,
+                         "the answers to the retries")
+        await wait_until(env, lambda: any(a.header.ack_base == count
+                                          for a in acks_of(env, conn)), 4000,
+                         "the ACK of every push")
     await finish(env, peer)
 
 
@@ -475,8 +484,8 @@ KNOWN_ISSUES = {
                                        "fabric target is back in force, against 4.5 packets",
     "test_bad_conn_drops_close": "a format drop of each kind offered 7 cycles after a wrong-source "
                                  "push was taken moves RX_DROP_BAD_CONN by 1, against 2",
-    "test_nack_query_head": "a NACK query is answered with the RNR NACK of all five entries on "
-                            "the NACK list, against the head's alone",
+    "test_nack_query_head": "a NACK query is answered with the RNR NACK of every entry on the "
+                            "NACK list (2 to 5), against the head's alone",
     "test_walk_pull_length": "the teardown walk completes the pull of 200 bytes whose data "
                              "arrived with length 3,313, against the request length",
 }
