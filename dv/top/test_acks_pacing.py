@@ -74,14 +74,21 @@ class OfferWatch:
         self.ports.sample()
         valid = self.ports.flags & FLAG_TX_VALID
         if not valid:
+            self.env.model.check(self.pending is None, f"tx_tvalid fell at cycle {loop.cycle} "
+                                 "before the header offered was taken")
+            self.pending = None
             return
+        beat = self.ports.tx_tdata.value.to_unsigned()
         if not self.between_beats and self.pending is None:
-            self.pending = (loop.cycle, loop.now_ns())
+            self.pending = (loop.cycle, loop.now_ns(), beat)
+        elif self.pending is not None:
+            self.env.model.check(beat == self.pending[2], f"tx_tdata changed at cycle "
+                                 f"{loop.cycle} while its header waited for tx_tready")
         if self.sink.ready:
             if self.between_beats:
                 self.between_beats = False
             else:
-                self.starts.append(self.pending)
+                self.starts.append(self.pending[:2])
                 self.pending = None
                 self.between_beats = not int(self.ports.tx_tlast.value)
 
