@@ -285,6 +285,7 @@ takes place in a cycle in which valid and ready are both high.
 ``tx_tuser`` is the number of payload bytes the packet builder appends (the
 ``length`` field of a push or of pull data, zero for the other types), and
 the handle is the one it fetches them by.
+For the other types the handle is free.
 
 .. list-table:: Register port (AXI4-Lite slave)
    :header-rows: 1
@@ -825,6 +826,7 @@ Within a connection the block tries the kinds in the order of the table.
 Between connections the order is free. A full request window does not hold up
 push or pull data, because they use the other window. No data packet leaves
 before the connection's pacing time.
+On a paced connection a pull request is paced like a data packet.
 
 Until its first rate result after set-up, a connection is held by the window
 written with ``CMD_CWND`` and is not paced. A window below one packet then
@@ -915,11 +917,13 @@ that it takes counts as one unacknowledged arrival. An ACK becomes owed when
 any of these happens:
 
 * the count reaches ``ack_count``,
-* ``ack_timeout_ns`` has passed since the first arrival after the last ACK,
+* ``ack_timeout_ns`` has passed since the block took the first arrival after
+  the last ACK,
 * an arrival is out of order (its PSN is not the received base of its
   window) or a duplicate,
 * the ULP answers a push with success, or a resync closes a PSN,
-* an RNR retry is accepted.
+* an RNR retry is accepted,
+* a NACK or NACK query is sent while arrivals are unacknowledged.
 
 An owed ACK is built when it is sent, from the receiver's state at that
 moment, so several reasons to acknowledge give one ACK. It is a BACK when
@@ -1117,6 +1121,8 @@ sent, it is resent. The timeout is max(``rto_min_ns``, 2 × smoothed RTT), doubl
 each consecutive expiry up to 64 times, and it returns to the base value on
 an ACK that reports a new packet received. Each resend carries a new T1, so an
 ACK is matched to the copy whose T1 it echoes.
+An RNR retry is resent by the retransmit timeout like any packet until its
+descriptor is freed.
 
 Each resend counts toward the packet's retransmit count. A packet that is
 found lost again after ``retx_limit`` resends has reached the retransmit
@@ -1264,6 +1270,7 @@ the pull's completion, when the completion waits behind backpressure, or
 after it, when the entry waits behind an earlier RSN. Change ``itt_push_reserve`` only while no pull is
 outstanding. A ULP that presents a pull without a credit stalls the request
 stream until an entry is freed.
+The block can take a few more requests first, and they wait in stream order.
 
 Pull requests leave the last ``desc_req_reserve`` descriptors free, so they
 cannot starve data. Out-of-order holding leaves the last
@@ -1595,8 +1602,8 @@ Registers
 
 The registers are 32 bits wide on a 16-bit byte address space. Bits [1:0]
 of the address are ignored. Reserved bits read as zero and ignore writes.
-Bytes whose write strobe is clear keep their value, and COMMAND, ERRQ_POP
-and CONTROL act on any write. A write to a read-only register is ignored
+Bytes whose write strobe is clear keep their value, and COMMAND and ERRQ_POP
+act on any write. A write to a read-only register is ignored
 with OKAY, and a read of a write-only register returns zero.
 
 SLVERR is returned in two cases:
@@ -1605,7 +1612,9 @@ SLVERR is returned in two cases:
   read returns zero),
 * a COMMAND write that is refused (see below).
 
-The block takes one write and one read at a time. The write response of a
+The block takes one write and one read at a time. A new write address or
+data is taken only after the previous write response has been accepted, and
+a new read address only after the previous read data. The write response of a
 COMMAND write is returned once the command has finished, and until then no
 other register write is taken.
 
@@ -1643,7 +1652,8 @@ the three reserves and the three pool levels share one field each
    * - 0x0010
      - ``CONTROL``
      - WO
-     - [0] ``CNT_CLEAR``, writing 1 clears all counters
+     - [0] ``CNT_CLEAR``, a write with bit 0 and its byte strobe set clears
+       all counters
    * - 0x0100
      - ``CMD_PEER``
      - RW

@@ -38,10 +38,13 @@ every event in flight.
      - Connection generation, returned in the result
    * - ``kind``
      - 2
-     - ``RUE_ACK`` (0), ``RUE_NACK`` (1) or ``RUE_RETRANSMIT`` (2)
+     - ``RUE_ACK`` (0), ``RUE_NACK`` (1) or ``RUE_RETRANSMIT`` (2). Only an
+       ``NK_RNR`` NACK below attempt 7 that matches a waiting push makes a
+       NACK event. Other NACKs make none.
    * - ``acked``
      - 16
-     - Packets newly acknowledged by this ACK. Counts above 255 are used as 255.
+     - PSNs by which this ACK moves the peer's received base of the data
+       window. Counts above 255 are used as 255.
    * - ``t1``
      - 32
      - Send time echoed by the peer, in ns, low 32 bits of the NIC time
@@ -223,7 +226,8 @@ Increase
    per acknowledged packet. From one packet up it is
    ``I = min(round(A × 2^20 / trunc16(W0)), 2^24 − 1)``, so a window grows by
    about ``additive_increase`` per round trip. ``trunc16(x)`` keeps the 16
-   most significant bits of ``x`` and clears the bits below them. Both
+   bits of ``x`` from its highest set bit down and clears the bits below
+   them. Both
    windows use the same increase, because the acknowledgement rate follows the
    congestion window rather than either window alone.
 
