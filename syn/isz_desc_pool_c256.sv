@@ -1,0 +1,35 @@
+// Descriptor pool at 256 connections
+
+module isz_desc_pool_c256 (
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    output logic                                                         init_done,
+    output logic                                                         alloc_valid,
+    input  logic                                                         alloc_ready,
+    output isz_pkg::pidx_t                                               alloc_idx,
+    input  logic           [              1:0]                           free_valid,
+    output logic           [              1:0]                           free_ready,
+    input  isz_pkg::pidx_t [              1:0]                           free_idx,
+    output logic           [isz_pkg::POOL_W:0]                           level,
+    input  logic           [              2:0]                           req_valid,
+    output logic           [              2:0]                           req_ready,
+    input  logic           [              2:0]                           req_write,
+    input  isz_pkg::pidx_t [              2:0]                           req_idx,
+    input  logic           [              2:0][isz_pkg::DESC_GROUPS-1:0] req_mask,
+    input  isz_pkg::desc_t [              2:0]                           req_wdata,
+    output logic           [              2:0]                           rsp_valid,
+    output isz_pkg::desc_t [              2:0]                           rsp_rdata
+);
+
+  isz_pool #(
+      .T      (isz_pkg::desc_t),
+      .DEPTH  (isz_pkg::pool_entries(isz_pkg::CFG_C256)),
+      .NGROUP (isz_pkg::DESC_GROUPS),
+      .GROUP_W(isz_pkg::DESC_GW),
+      .NPORT  (3),
+      .NFREE  (2)
+  ) u_pool (
+      .*
+  );
+
+endmodule

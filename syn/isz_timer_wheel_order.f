@@ -1,0 +1,2 @@
+../rtl/isz_pkg.sv
+../rtl/isz_timer_wheel_order.sv
