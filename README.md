@@ -136,13 +136,12 @@ module and do not fail `make test`.
 | probe wakes | When the newest packet has reached `retx_limit`, loss recovery still marks a probe due every `probe_min_ns` and wakes the scheduler, which then sends nothing, so a connection that gives up costs a walk and an empty transmit event every probe interval until the retransmit timeout ends it. |
 | loss walk length | Since the tail-loss probe, every walk that stops with packets in flight reads the tail descriptor. In `test_psn_wrap_edge_loss` the pushes then left 1.2 to 1.7 us later than before, the data window no longer filled with the default 4 us reorder window (peak 121 of 128, where the earlier build had 180 ns to spare), and the test now sets an 8 us reorder window. Whether the longer walk or changed congestion-window results slow the stream was not traced. A connection counts as having an RTT sample when `rack_t1` is not zero, so a sample sent at time 0 is taken as none. |
 | lost-NACK query | While the peer's acknowledged base trails, a resend arms the shared retransmit timer for `rto_min_ns` after it leaves, and that deadline replaces the lost-NACK time until the timer fires. A NACK query can therefore come up to `rto_min_ns` late. No test measures the query time. |
-| area | The 256-connection build is 336,595 standard cells (`make synth`), under 400,000. The context store is 60,703, over its 60,000, because three ports (receive, transmit, configuration) see the whole context and five ports keep release buffers. The context is 1,843 bits against a budget of about 1,300. |
-| timing | Before placement every failing path runs through an unbuffered high-fanout driver (worst -24,064.89 ps on a RAM write mask in the receive processor at 256 connections). With those drivers disabled the worst slack is +136.20 ps at 256 connections and +153.16 ps at 2,048. Hold, the BC corner and placed timing have not run on the transport. |
+| timing | Before placement every failing path runs through an unbuffered high-fanout driver, 282 of them in the last synthesis of the 256-connection build (Synthesis, Transport after grant passing, the probe and the release buffer). With those drivers disabled its worst slack is +47.64 ps, with no failing endpoint. That run left out the 2,048-connection build, which was not synthesized again. Hold, the BC corner and placed timing have not run on the transport. |
 | layout | `make pnr` has not laid out any unit to sign-off (see `syn/README.rst`). The registers fail global routing from local congestion, and the timer wheel and rate port were stopped in the detailed router. The rate-update engine, scheduler and context store have not run. |
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot, with re-arms at about one per 4 cycles. At 2,944 in a level-1 slot the cascade falls behind (329 ns late). Its SRAM is about 0.78 Mbit against the plan's 0.6. |
 | grant order | Grants to the transmit port pass its older acquires of held connections and carry the lock slot (finding 2 of the review of the area change, `grant_passes_held` in `dv/unit/ctx_store`). The other five ports still grant in their request order, because the receive processor and the other clients take grants in slot order. The rate port acquires 6 cycles after a result arrives, a figure read from the RTL, and the gap between the wake and the transmit acquire was not measured. |
 | walk reservation | Walks do not reserve free-list and pool RAM steps before they acquire (finding 3 of the review of the area change), and the hold-bound assertion is not written. A monitor in `test_ack_base_jump` saw the timer port hold a lock for up to 41 cycles (13 of 14 holds over 8), against the plan's 8. `test_back_to_back_acks_to_decision` (`dv/top/test_findings.py`, four ACKs on consecutive cycles that each open a window by 8) fails: the next push follows in up to 69 cycles, 19 of 24 above 40. |
-| register writes | The register unit testbench found no fault, but a write address is taken while the response of the previous write is still held, and no test checks it, because the specification's rule of one write at a time does not say whether that is allowed. Counter wrap at 2^32 is not tested. |
+| register counters | Counter wrap at 2^32 is not tested. |
 | file size | `isz_loss.sv` and `isz_rx_proc.sv` have about 1,190 lines each, and `isz_txn.sv`, `isz_tx_build.sv` and `isz_ctx_slice.sv` 750 to 920, counting declarations, comments and assertions. The first two are well past the 600 lines of logic after which a module is split. |
 | error queue area | The error queue takes an entry from every source in one cycle in four banks of 16 rows, which uses 12 `fakeregfile_32x46` against 2 macros before. |
 | lint | The 256-connection wrapper of the scheduler (`syn/isz_tx_sched_c256.sv`) is not in `make lint`, because Verilator reports the unused upper connection bits of its list and rate-table addresses there. |
