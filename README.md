@@ -138,6 +138,7 @@ module and do not fail `make test`.
 | lost-NACK query | While the peer's acknowledged base trails, a resend arms the shared retransmit timer for `rto_min_ns` after it leaves, and that deadline replaces the lost-NACK time until the timer fires. A NACK query can therefore come up to `rto_min_ns` late. No test measures the query time. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver, 282 of them in the last synthesis of the 256-connection build (Synthesis, Transport after grant passing, the probe and the release buffer). With those drivers disabled its worst slack is +47.64 ps, with no failing endpoint. That run left out the 2,048-connection build, which was not synthesized again. Hold, the BC corner and placed timing have not run on the transport. |
 | layout | `make pnr` has not laid out any unit to sign-off (see `syn/README.rst`). The registers fail global routing from local congestion, and the timer wheel and rate port were stopped in the detailed router. The rate-update engine, scheduler and context store have not run, nor have loss recovery, the three pools and the timer request merge, which joined the list later. The receive processor and the transaction sublayer (about 56,400 and 57,200 standard cells) are not laid out, because they are over the 40,000 cells that a layout takes here and have no smaller build or split. |
+| netlist test | Not built. No target simulates the synthesized 256-connection netlist, so it has not passed a top-level test, and no run from X in Icarus has checked that it leaves reset with every control output known. `make netlist` is the target that will run both. |
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot, with re-arms at about one per 4 cycles. At 2,944 in a level-1 slot the cascade falls behind (329 ns late). Its SRAM is about 0.78 Mbit against the plan's 0.6. |
 | grant order | Grants to the transmit port pass its older acquires of held connections and carry the lock slot (finding 2 of the review of the area change, `grant_passes_held` in `dv/unit/ctx_store`). The other five ports still grant in their request order, because the receive processor and the other clients take grants in slot order. The rate port acquires 6 cycles after a result arrives, a figure read from the RTL, and the gap between the wake and the transmit acquire was not measured. |
 | walk reservation | Walks do not reserve free-list and pool RAM steps before they acquire (finding 3 of the review of the area change), and the hold-bound assertion is not written. A monitor in `test_ack_base_jump` saw the timer port hold a lock for up to 41 cycles (13 of 14 holds over 8), against the plan's 8. `test_back_to_back_acks_to_decision` (`dv/top/test_findings.py`, four ACKs on consecutive cycles that each open a window by 8) fails: the next push follows in up to 69 cycles, 19 of 24 above 40. |
