@@ -59,6 +59,7 @@ module isz_ttt_pool_c256 (
       .rsp_rdata  (rsp_rdata)
   );
 
+  // Tag each allocation with the entry's own generation
   isz_pool_tag #(
       .DEPTH(DEPTH)
   ) u_tag (
