@@ -1004,7 +1004,8 @@ KNOWN_ISSUES = {
 
 def known(name):
     if name in KNOWN_ISSUES:
-        return pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
+        return pytest.param(name, marks=pytest.mark.xfail(
+            strict=False, raises=AssertionError, reason=KNOWN_ISSUES[name]))
     return name
 
 

@@ -1342,15 +1342,16 @@ KNOWN_ISSUES = {}
 
 def known(name):
     if name in KNOWN_ISSUES:
-        return pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
+        return pytest.param(name, marks=pytest.mark.xfail(
+            strict=False, raises=AssertionError, reason=KNOWN_ISSUES[name]))
     return name
 
 
 def known_seed(seed):
     if seed not in KNOWN_SEEDS:
         return seed
-    return pytest.param(seed, marks=pytest.mark.xfail(strict=False,
-                                                      reason=KNOWN_ISSUES["test_random_start"]))
+    return pytest.param(seed, marks=pytest.mark.xfail(
+        strict=False, raises=AssertionError, reason=KNOWN_ISSUES["test_random_start"]))
 
 
 def test_regs_header():

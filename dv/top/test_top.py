@@ -694,7 +694,8 @@ KNOWN_ISSUES = {}
 def known(name):
     """Wrap a test name with its known-issue mark, if it has one."""
     if name in KNOWN_ISSUES:
-        return pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[name]))
+        return pytest.param(name, marks=pytest.mark.xfail(
+            strict=False, raises=AssertionError, reason=KNOWN_ISSUES[name]))
     return name
 
 

@@ -121,7 +121,8 @@ run, and leaves out reset and the init sweep.
 
 Each line is a feature not yet built, a failing test or a missed target.
 Failing tests are marked as known issues in the `KNOWN_ISSUES` table of their
-module and do not fail `make test`.
+module and do not fail `make test`. The mark covers only a failed check, so a
+marked test whose harness does not build or whose simulation crashes still fails.
 
 | area | The 256-connection build is about 350,400 standard cells (`make synth`, with the scheduler's figure from its own run after its cut), under 400,000. The context store is 62,186, over its 60,000, because three ports (receive, transmit, configuration) see the whole context, five ports keep release buffers, and the transmit port's passing grant pick added about 1,500. The scheduler is 59,436, 564 under its budget. The context is 1,843 bits against a budget of about 1,300. The 2,048-connection build was not synthesized again after these changes. |
 |---|---|
