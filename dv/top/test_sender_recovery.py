@@ -36,8 +36,8 @@ RETX_LIMIT_MAX = 15
 # Cycles within which an event that the specification ties to an arrival must show
 PROMPT_CYCLES = 400
 
-# Lateness allowed on a timer-driven resend: wheel lateness, the walk and the scheduler
-TIMER_SLACK_NS = 1000
+# Lateness the specification allows a resend, probe or NACK query on an otherwise idle block
+TIMER_SLACK_NS = 500
 
 
 # Shared steps
@@ -257,8 +257,7 @@ async def cie_nack(dut, seed, reported, conn, rto=4000, lost_nack=PARAM_MAX):
     again = sent(env, conn, lay.PT_PUSH, psn, after=taken + FREE_MARGIN)
     env.model.check(not again, f"{text}: push of PSN {psn} resent at cycles "
                     f"{[c for _, c in again]} after the NACK ended it at cycle {taken}")
-    if reported:
-        await check_only_resync_held(env, text)
+    await check_only_resync_held(env, text)
     env.model.assert_clean()
 
     # Close the PSN, then check the error queue and counters
@@ -954,8 +953,8 @@ KNOWN_ISSUES = {
         "completion for 13.5 us, and its resync is sent once and never resent",
     "test_teardown_after_cie_nack": "a teardown up to 1,000 cycles after a counted CIE NACK "
         "completes the push TORN_DOWN with code 0, against CIE with the NACK's code",
-    "test_probe_after_send": "two unanswered pushes are not probed within 8.5 us with PROBE_MIN "
-        "3,000 ns after an RTT sample, nor within 14.5 us with 6,000 ns and no RTT sample",
+    "test_probe_after_send": "two unanswered pushes are not probed within 7.5 us with PROBE_MIN "
+        "3,000 ns after an RTT sample, nor within 13.5 us with 6,000 ns and no RTT sample",
     "test_timeout_behind_reorder_window": "a push behind a reported one is resent 12,735 ns after "
         "it left, after the reorder window, against RTO_MIN 2,500 ns",
     "test_timeout_behind_lost_nack_time": "a push sent while the acknowledged base trails is "
