@@ -934,6 +934,70 @@ async def test_nack_rate_time_bit31_set(dut):
     await nack_rate(dut, 6402, (1 << 31) + (1 << 29))
 
 
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_nack_rate_before_first_ack(dut):
+    """An RNR NACK before the connection's first ACK makes no rate event, so the first ACK alone
+    sets the pacing interval."""
+    env, rx = await start(dut, 6403, 1 << 29)
+    await set_params(env, rto_min=PARAM_MAX, probe_min=PARAM_MAX, lost_nack_timeout=PARAM_MAX,
+                     reorder_window=PARAM_MAX)
+    bus = env.regs["u"]
+    await bus.write_ok(reg.RUE_INCREASE, RATE.max_decrease << 16 | RATE.additive_increase)
+    await bus.write_ok(reg.RUE_GAIN, RATE.endpoint_gain << 16 | RATE.fabric_gain)
+    await bus.write_ok(reg.RUE_FLAGS, RATE.once_per_rtt)
+    conn = 61
+    peer = await connect(env, conn, cwnd=HALF_PACKET, fabric=TARGET_MAX, endpoint=TARGET_MAX)
+    for _ in range(10):
+        env.initiator("u").add(conn, lay.OP_PUSH, 256, env.rng.getrandbits(48))
+    await wait_until(env, lambda: sent(env, conn, lay.PT_PUSH), 4000, "first push", step=1)
+    first, first_cycle = sent(env, conn, lay.PT_PUSH)[0]
+    delivered(env, peer, first)
+
+    # Answer the first push RNR before any ACK, then acknowledge its retry
+    await wait_cycles(env, first_cycle + 200 - env.loop.cycle)
+    _, taken = await deliver(env, rx, [nack(peer, lay.NK_RNR, first, 0, delay=1)],
+                             "RNR NACK of attempt 0")
+    while not any(p.header.attempt == 1 for p, _ in sent(env, conn, lay.PT_PUSH, first.header.psn)):
+        env.model.require(env.loop.cycle - taken < 4000, "the RNR retry, due 1 us after the NACK, "
+                          "was not sent within 10 us")
+        await wait_cycles(env, 1)
+    retry, retry_cycle = [(p, c) for p, c in sent(env, conn, lay.PT_PUSH, first.header.psn)
+                          if p.header.attempt == 1][0]
+    delivered(env, peer, retry, retry=1)
+    succeeds(env, peer, first)
+    await wait_cycles(env, retry_cycle + 400 - env.loop.cycle)
+    ack_ns, _ = await deliver(env, rx, [ack(peer, 1, 1, retry.header.t1,
+                                            receipt=(first.header.psn, 1))],
+                              "ACK of the retry with its receipt")
+    state = rue_ref.State(HALF_PACKET, HALF_PACKET, 0, 0, TARGET_MAX, TARGET_MAX)
+    paced = rue_ref.update(RATE, rue_ref.Event(kind=rue_ref.ACK, acked=1, t1=retry.header.t1,
+                                               rx_time=ack_ns % lay.TIME_MOD, residence=0,
+                                               state=state))
+    cocotb.log.info("ACK sample %d ns, expected pacing interval %d ns",
+                    since(ack_ns % lay.TIME_MOD, retry.header.t1), paced.pace)
+
+    # Two paced pushes at the interval of the ACK alone
+    await wait_cycles(env, int(3 * paced.pace / CYCLE_NS))
+    later = [(p, c) for p, c in sent(env, conn, lay.PT_PUSH) if p.header.psn != first.header.psn]
+    cocotb.log.info("pushes after the ACK (PSN, T1, departure): %s", [
+        (p.header.psn, p.header.t1, p.sent_ns % lay.TIME_MOD) for p, _ in later])
+    env.model.check(len(later) >= 2, f"{len(later)} pushes in the {3 * paced.pace} ns after the "
+                    f"ACK, expected one every {paced.pace} ns")
+    if len(later) >= 2:
+        check_interval(env, interval_bounds(later[0], later[1]), paced.pace,
+                       "first interval after the ACK")
+    env.model.assert_clean()
+
+    # Tear the connection down
+    while not env.initiator("u").idle():
+        await wait_cycles(env, 10)
+    env.model.tearing_down("u", conn)
+    await bus.tear_down(conn)
+    await wait_state(env, "u", conn, lay.CONN_IDLE)
+    env.model.tear_down("u", conn)
+    await end_checks(env)
+
+
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues: these fail on the design as it stands
@@ -967,6 +1031,8 @@ KNOWN_ISSUES = {
         "paced push leaves in the next 8,080 ns, against one every 2,020 ns",
     "test_nack_rate_time_bit31_set": "an RNR NACK at a NIC time with bit 31 set shortens the "
         "pacing interval to 1,766 ns, against 2,020 ns",
+    "test_nack_rate_before_first_ack": "after an RNR NACK that comes before any ACK, the RNR "
+        "retry due 1 us later is not sent within 10 us",
 }
 
 
@@ -992,6 +1058,7 @@ TESTS = [
     "test_two_retry_receipts",
     "test_nack_rate_time_bit31_clear",
     "test_nack_rate_time_bit31_set",
+    "test_nack_rate_before_first_ack",
 ]
 
 
