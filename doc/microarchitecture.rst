@@ -474,7 +474,10 @@ Received header (``isz_rx_proc``)
    ``TK_RETX`` for the present instead, and the fire runs the same walk.
    NACKs act on the ITT entry whose index, RSN and
    attempt they echo. An RNR NACK of attempt 7 is handled like a CIE NACK,
-   with status ``ST_RETRY_EXHAUSTED``.
+   with status ``ST_RETRY_EXHAUSTED``. Every ACK keeps its ``t1``,
+   ``rx_time`` and ``residence`` in the CC segment and sets ``has_sample``,
+   and an RNR NACK that is retried sends its rate event from that sample,
+   or none before the first ACK.
 
 ACK follow-up (``isz_loss``)
    Walk the send-order list from its head: free every descriptor the peer

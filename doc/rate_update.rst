@@ -44,14 +44,16 @@ every event in flight.
      - Packets newly acknowledged by this ACK. Counts above 255 are used as 255.
    * - ``t1``
      - 32
-     - Send time echoed by the peer, in ns, low 32 bits of the NIC time
+     - Send time echoed by the peer, in ns, low 32 bits of the NIC time. A
+       NACK echoes no send time, so a NACK event carries the ``t1``,
+       ``rx_time`` and ``residence`` of the connection's last ACK.
    * - ``rx_time``
      - 32
-     - Receive time of the ACK or NACK, in ns, low 32 bits. For a retransmit
-       event, the time of the retransmission.
+     - Receive time of the ACK, in ns, low 32 bits. For a retransmit event,
+       the time of the retransmission.
    * - ``residence``
      - 32
-     - Residence time reported by the peer, in ns
+     - Residence time reported by the peer in the ACK, in ns
    * - ``state``
      - 128
      - Congestion state of the connection, see below
@@ -214,6 +216,13 @@ Window action
 
    A NACK is a delay sample that never grows a window, and a retransmit
    ignores the delays and applies the maximum decrease.
+
+NACK events
+   The block makes a rate event for an RNR NACK that it retries. The event
+   repeats the ``t1``, ``rx_time`` and ``residence`` of the last ACK of the
+   connection (a BACK or EACK accepted since its set-up), so it gives the
+   same delays and round-trip sample as that ACK. A NACK that arrives before
+   the first ACK of the connection makes no event.
 
 Increase
    Let ``W0 = clamp(min(fabric_cwnd, endpoint_cwnd))`` be the congestion

@@ -425,6 +425,7 @@ package isz_pkg;
     logic [CC_STATE_W-1:0] state;
     logic                  pending;
     logic                  retrigger;
+    logic                  has_sample;
     rue_kind_e             sample_kind;
     logic [15:0]           sample_acked;
     t1_t                   sample_t1;

@@ -118,10 +118,12 @@ package isz_rx_ack;
                 act.arm_valid                = !ctx.txn.rnr_q.valid;
                 act.arm_kind                 = TK_RNR;
                 act.arm_deadline             = cls.rnr_deadline;
-                sample_valid                 = 1'b1;
+                // Repeat the last ACK's sample, because a NACK echoes no send time
+                sample_valid                 = ctx.cc.has_sample;
                 act.sample.kind              = RUE_NACK;
-                act.sample.t1                = nack.t1;
-                act.sample.rx_time           = evt.rx_time[T1_W-1:0];
+                act.sample.t1                = ctx.cc.sample_t1;
+                act.sample.rx_time           = ctx.cc.sample_rx_time;
+                act.sample.residence         = ctx.cc.sample_residence;
               end else begin
                 // CIE, or RNR on the last attempt, ends the push with a resync
                 act.itt_entry.data.dyn.state  = ITT_RESYNC_WAIT;
@@ -202,14 +204,15 @@ package isz_rx_ack;
 
       // Send one rate event, or keep the sample for the retrigger
       if (sample_valid) begin
-        act.mask[SEG_CC] = 1'b1;
+        act.mask[SEG_CC]            = 1'b1;
+        act.ctx.cc.has_sample       = 1'b1;
+        act.ctx.cc.sample_t1        = act.sample.t1;
+        act.ctx.cc.sample_rx_time   = act.sample.rx_time;
+        act.ctx.cc.sample_residence = act.sample.residence;
         if (ctx.cc.pending) begin
-          act.ctx.cc.retrigger        = 1'b1;
-          act.ctx.cc.sample_kind      = act.sample.kind;
-          act.ctx.cc.sample_acked     = ctx.cc.retrigger ? stored_acked : act.sample.acked;
-          act.ctx.cc.sample_t1        = act.sample.t1;
-          act.ctx.cc.sample_rx_time   = act.sample.rx_time;
-          act.ctx.cc.sample_residence = act.sample.residence;
+          act.ctx.cc.retrigger    = 1'b1;
+          act.ctx.cc.sample_kind  = act.sample.kind;
+          act.ctx.cc.sample_acked = ctx.cc.retrigger ? stored_acked : act.sample.acked;
         end else begin
           act.ctx.cc.pending = 1'b1;
           act.rue_valid      = 1'b1;

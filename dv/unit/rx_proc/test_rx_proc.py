@@ -247,6 +247,40 @@ async def rx_first_sample_before_zero(dut):
     assert snd["rack_t1"] == echo and snd["srtt"] == 1000
 
 
+def rate_event(word):
+    """Split a rate event into its sample fields."""
+    return dict(kind=word >> 240 & 3, acked=word >> 224 & 0xFFFF, t1=word >> 192 & 0xFFFFFFFF,
+                rx_time=word >> 160 & 0xFFFFFFFF, residence=word >> 128 & 0xFFFFFFFF)
+
+
+@cocotb.test()
+async def rx_nack_rate_sample(dut):
+    """An RNR NACK repeats the delay sample of the last ACK, at either half of the time range."""
+    tb = Harness(dut, seed=7)
+    await tb.start()
+    for conn, high in ((1, 0), (2, 1 << 31)):
+        tb.activate(conn)
+        rx_time = high | (tb.now() + 4000)
+        echo = rx_time - 1010
+        sample = dict(t1=echo, rx_time=rx_time, residence=250)
+        tb.itt.put(conn, st=dict(conn=conn, rsn=3, op=0, tag=conn),
+                   dyn=dict(state=E["ITT_SENT"], psn=40, attempt=0))
+        tb.ack(conn, rx_time=rx_time, rcv_base=1, ack_base=1, echo_t1=echo, residence=250)
+        await tb.settle()
+        assert rate_event(tb.out["rue"][-1]) == dict(sample, kind=E["RUE_ACK"], acked=1)
+
+        cocotb.log.info("RNR NACK on connection %d after its rate result", conn)
+        tb.set_ctx(conn, cc=dict(pending=0))
+        tb.push(conn, ptype="PT_NACK", nack_kind=E["NK_RNR"], itt_idx=conn, rsn=3, psn=40,
+                attempt=0, delay=50, rx_time=rx_time + 3000)
+        await tb.settle()
+        event = rate_event(tb.out["rue"][-1])
+        cocotb.log.info("NACK event %s", event)
+        assert len(tb.out["rue"]) == 2 * conn
+        assert event == dict(sample, kind=E["RUE_NACK"], acked=0)
+        assert tb.get_ctx(conn)["cc"]["pending"] == 1
+
+
 @cocotb.test()
 async def rx_nack(dut):
     """RNR and CIE NACKs queue their ITT entries, stale NACKs are ignored, others go to loss."""
@@ -269,7 +303,8 @@ async def rx_nack(dut):
     ctx = tb.get_ctx(1)
     assert ctx["txn"]["rnr_q"] == dict(head=3, tail=3, valid=1)
     assert ctx["peer"]["retry_valid"] == 1 and ctx["peer"]["retry_psn"] == 23
-    assert ctx["cc"]["pending"] == 1 and len(tb.out["rue"]) == 1
+    # No ACK has given a delay sample yet, so the NACK makes no rate event
+    assert ctx["cc"]["pending"] == 0 and len(tb.out["rue"]) == 0
 
     cocotb.log.info("CIE NACK, stale NACK and order-wait NACK")
     tb.push(1, ptype="PT_NACK", nack_kind=E["NK_CIE"], itt_idx=4, rsn=8, psn=24, attempt=0,

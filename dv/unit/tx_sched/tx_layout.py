@@ -86,7 +86,7 @@ TXN = Struct(
     ("itt_count", POOL_W + 1), ("ttt_count", POOL_W + 1), ("reserved", 4))
 
 CC = Struct(
-    ("state", 128), ("pending", 1), ("retrigger", 1), ("sample_kind", 2),
+    ("state", 128), ("pending", 1), ("retrigger", 1), ("has_sample", 1), ("sample_kind", 2),
     ("sample_acked", 16), ("sample_t1", 32), ("sample_rx_time", 32), ("sample_residence", 32))
 
 CTX = Struct(("cc", CC), ("txn", TXN), ("rcv", RCV), ("rwin", RWIN), ("peer", PEER),
