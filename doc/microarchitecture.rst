@@ -550,9 +550,10 @@ ULP answer (``isz_txn``)
 
 Rate result (``isz_rate_port``)
    The rate table in the scheduler is written directly by the engine. The
-   rate port acquires the connection, writes the CC segment if the
-   generation still matches, clears ``pending``, and on ``retrigger`` sends
-   one more event from the stored sample. Each result becomes eligible for
+   rate port acquires the connection, writes the congestion state except the
+   targets if the generation still matches, clears ``pending``, and on
+   ``retrigger`` sends one more event from the stored sample and the state
+   just written. Each result becomes eligible for
    its acquire 6 cycles after it arrives (``ACQUIRE_DELAY``). The same
    result may wake the connection in the scheduler, and the delay lets that
    transmit acquire be admitted first, so the decision does not wait behind

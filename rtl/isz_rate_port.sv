@@ -20,8 +20,8 @@ module isz_rate_port #(
     output isz_pkg::conn_t          acq_conn,
     input  logic                    gnt_valid,
     input  isz_pkg::conn_t          gnt_conn,
-    // Of the control segment only gen and state are read, and the congestion state and pending
-    // flag are replaced, not read
+    // Of the control segment only gen and state are read. Of the congestion state only the
+    // targets are kept, and the rest and the pending flag are replaced.
     // verilator lint_off UNUSEDSIGNAL
     input  isz_rue_pkg::rate_view_t gnt_ctx,
     // verilator lint_on UNUSEDSIGNAL
@@ -140,8 +140,19 @@ module isz_rate_port #(
   logic                  match;
   logic                  retrigger;
   isz_rue_pkg::rue_evt_t next_evt;
+  // Only the targets of the granted state are read
+  // verilator lint_off UNUSEDSIGNAL
+  isz_rue_pkg::cc_state_t granted_state;
+  // verilator lint_on UNUSEDSIGNAL
+  isz_rue_pkg::cc_state_t applied_state;
 
   assign match = (gnt_ctx.ctl.gen == current.gen) && (gnt_ctx.ctl.state == CONN_ACTIVE);
+
+  // Keep the granted targets, because a modify may have written them after the event left
+  assign granted_state = isz_rue_pkg::cc_state_t'(gnt_ctx.cc.state);
+  assign applied_state = isz_rue_pkg::cc_retarget(
+      current.state, granted_state.fabric_target, granted_state.endpoint_target
+  );
 
   always_comb begin
     rel_ctx    = '0;
@@ -149,7 +160,7 @@ module isz_rate_port #(
     rel_mask   = '0;
     retrigger  = 1'b0;
     if (match) begin
-      rel_ctx.cc.state   = current.state;
+      rel_ctx.cc.state   = applied_state;
       rel_ctx.cc.pending = 1'b0;
       if (gnt_ctx.cc.retrigger) begin
         rel_ctx.cc.retrigger = 1'b0;
@@ -174,7 +185,7 @@ module isz_rate_port #(
     next_evt.t1        = gnt_ctx.cc.sample_t1;
     next_evt.rx_time   = gnt_ctx.cc.sample_rx_time;
     next_evt.residence = gnt_ctx.cc.sample_residence;
-    next_evt.state     = current.state;
+    next_evt.state     = applied_state;
   end
 
   isz_fifo #(
