@@ -955,10 +955,14 @@ received them. An answer is applied only if its entry is allocated, its tag
 matches and the entry is waiting for an answer. Any other answer is dropped
 and counted (``CNT_STALE_ANSWER``).
 
-Each TTT entry keeps its own tag, which is zero after reset and is stepped by
-one on each allocation of that entry. A stale answer is therefore caught
-unless its entry was allocated exactly a multiple of 256 times while the ULP
-held the answer, in which case it is applied to the new owner.
+Each TTT entry keeps its own tag, which is stepped by one on each allocation
+of that entry. A reset does not clear the tags. The init sweep after a reset
+steps every tag by one instead, and counts as an allocation of every entry
+for this rule. The tags after power-up are undefined. A stale answer is
+therefore caught unless its entry was allocated exactly a multiple of 256
+times while the ULP held the answer, in which case it is applied to the new
+owner. This holds for an answer that the ULP keeps across a reset of the
+block as well.
 
 .. list-table:: Outcome of an answer
    :header-rows: 1
@@ -1964,7 +1968,9 @@ reclaim.
 
 After the reset is released an init sweep clears every RAM that holds
 control state: contexts, free lists, timer state and links, timer-wheel slot
-heads, scheduler membership, the scheduler's lists and the rate table. The
+heads, scheduler membership, the scheduler's lists and the rate table. It
+steps the tag of every TTT entry by one rather than clearing it, and this
+counts as an allocation of the entry (see `ULP answers`_). The
 sweep takes at most ``conns × 4 + 64`` cycles, which is about 8,300 cycles at
 2,048 connections and 1,100 at 256. Tests use the bounds 9,000 and 1,200
 cycles from the rise of ``rst_n``. Until the sweep ends ``req_ready``,

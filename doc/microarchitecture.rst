@@ -289,8 +289,11 @@ Only ``isz_tx_sched`` allocates descriptors, only ``isz_txn`` allocates ITT
 entries and only ``isz_rx_proc`` allocates TTT entries.
 
 TTT allocations pass through ``isz_pool_tag``, which gives each entry its own
-8-bit allocation tag. The tags sit in an ``isz_ram_1r1w`` of ``DEPTH`` words,
-cleared by a sweep after reset. The tag of the entry at the free-list head is
+8-bit allocation tag. The tags sit in an ``isz_ram_1r1w`` of ``DEPTH`` words.
+After reset a sweep reads every word and writes it back plus one, one word
+per cycle, so the sweep takes ``DEPTH + 1`` cycles. The RAM is not cleared,
+because its contents survive a reset of the block and an answer held across
+the reset must not match. The tag of the entry at the free-list head is
 read one cycle after the entry leaves the pool, and the entry and its tag wait
 in a three-place hold buffer until ``isz_rx_proc`` takes them. At the
 allocation the tag plus one is written back, so the next allocation of the

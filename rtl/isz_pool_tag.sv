@@ -28,17 +28,27 @@ module isz_pool_tag #(
     atag_t tag;
   } grant_t;
 
-  // Clear every tag once after reset
-  logic [ADDR_W:0] sweep_addr;
-  logic            sweeping;
+  // Step every tag once after reset. The tags are not cleared, because an answer held
+  // across the reset must not match the next allocation of its entry.
+  logic [  ADDR_W:0] sweep_addr;
+  logic              sweeping;
+  logic              sweep_write;
+  logic [ADDR_W-1:0] sweep_write_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sweep_addr <= '0;
-    else if (sweeping) sweep_addr <= sweep_addr + 1'b1;
+    if (!rst_n) begin
+      sweep_addr       <= '0;
+      sweep_write      <= 1'b0;
+      sweep_write_addr <= '0;
+    end else begin
+      if (sweeping) sweep_addr <= sweep_addr + 1'b1;
+      sweep_write      <= sweeping;
+      sweep_write_addr <= sweep_addr[ADDR_W-1:0];
+    end
   end
 
   assign sweeping  = sweep_addr < (ADDR_W + 1)'(DEPTH);
-  assign init_done = !sweeping;
+  assign init_done = !sweeping && !sweep_write;
 
   // Take the next free entry while the hold buffer has an unclaimed slot
   logic                    take;
@@ -73,12 +83,12 @@ module isz_pool_tag #(
       .WIDTH(ATAG_W)
   ) u_ram (
       .clk  (clk),
-      .re   (take),
-      .raddr(ADDR_W'(pool_idx)),
+      .re   (sweeping || take),
+      .raddr(sweeping ? sweep_addr[ADDR_W-1:0] : ADDR_W'(pool_idx)),
       .rdata(read_tag),
-      .we   (sweeping || alloc),
-      .waddr(sweeping ? sweep_addr[ADDR_W-1:0] : ADDR_W'(alloc_idx)),
-      .wdata(sweeping ? '0 : alloc_tag + 1'b1)
+      .we   (sweep_write || alloc),
+      .waddr(sweep_write ? sweep_write_addr : ADDR_W'(alloc_idx)),
+      .wdata(sweep_write ? read_tag + 1'b1 : alloc_tag + 1'b1)
   );
 
   // Hold the tagged entries ready for use
@@ -111,7 +121,7 @@ module isz_pool_tag #(
   assert property (@(posedge clk) disable iff (!rst_n) read_returned |-> hold_ready);
 
   a_no_take_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !take && !alloc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !take && !alloc_valid);
 
   a_idx_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> 32'(pool_idx) < DEPTH);

@@ -26,9 +26,45 @@ async def reset(dut):
     dut.rst_n.value = 1
 
 
+async def sweep(dut):
+    """Wait for the init sweep, which reads and writes back every tag."""
+    for _ in range(DEPTH + 1):
+        await ReadOnly()
+        assert not int(dut.init_done.value), "init_done before the sweep ends"
+        await FallingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.init_done.value), "init_done low after the sweep"
+    await FallingEdge(dut.clk)
+
+
+async def allocate_all(dut):
+    """Allocate every entry once from a full pool and return the tag of each."""
+    free = deque(range(DEPTH))
+    tags = {}
+    dut.alloc_ready.value = 1
+    first = None
+    for cycle in range(DEPTH + 4):
+        dut.pool_valid.value = int(bool(free))
+        dut.pool_idx.value = free[0] if free else 0
+        dut.pool_level.value = len(free)
+        await ReadOnly()
+        if int(dut.pool_ready.value) and free:
+            free.popleft()
+        if int(dut.alloc_valid.value):
+            first = cycle if first is None else first
+            idx = int(dut.alloc_idx.value)
+            assert idx not in tags, f"entry {idx} given out twice"
+            tags[idx] = int(dut.alloc_tag.value)
+        elif first is not None and len(tags) < DEPTH:
+            raise AssertionError(f"allocation gap in cycle {cycle}")
+        await FallingEdge(dut.clk)
+    assert len(tags) == DEPTH, f"{len(tags)} of {DEPTH} allocated"
+    return tags
+
+
 @cocotb.test()
 async def pool_tag_reuse(dut):
-    """Every allocation of an entry carries its own generation, starting at zero."""
+    """Every allocation of an entry steps its tag by one, from whatever the RAM held."""
     rng = random.Random(7)
     free = deque(range(DEPTH))
     allocated = []
@@ -44,38 +80,13 @@ async def pool_tag_reuse(dut):
     Clock(dut.clk, 10, unit="ns").start(start_high=False)
     await FallingEdge(dut.clk)
     await reset(dut)
-    for _ in range(DEPTH):
-        await ReadOnly()
-        assert not int(dut.init_done.value), "init_done before the sweep ends"
-        await FallingEdge(dut.clk)
-    await ReadOnly()
-    assert int(dut.init_done.value), "init_done low after the sweep"
-    await FallingEdge(dut.clk)
+    await sweep(dut)
 
-    # Take one entry every cycle from a full pool
+    # Take one entry every cycle from a full pool. The RAM starts with random contents.
     cocotb.log.info("pool tag: %d entries, back-to-back allocations", DEPTH)
-    dut.alloc_ready.value = 1
-    first = None
-    for cycle in range(DEPTH + 4):
-        dut.pool_valid.value = int(bool(free))
-        dut.pool_idx.value = free[0] if free else 0
-        dut.pool_level.value = len(free)
-        await ReadOnly()
-        if int(dut.pool_ready.value) and free:
-            free.popleft()
-        if int(dut.alloc_valid.value):
-            first = cycle if first is None else first
-            idx = int(dut.alloc_idx.value)
-            assert int(dut.alloc_tag.value) == generation[idx], f"entry {idx} tag wrong"
-            generation[idx] += 1
-            last_tag[idx] = 0
-            allocated.append(idx)
-        elif first is not None and len(allocated) < DEPTH:
-            raise AssertionError(f"allocation gap in cycle {cycle}")
-        await FallingEdge(dut.clk)
-    assert len(allocated) == DEPTH, f"{len(allocated)} of {DEPTH} allocated"
-    free.extend(allocated)
-    allocated.clear()
+    for idx, tag in (await allocate_all(dut)).items():
+        last_tag[idx] = tag
+        generation[idx] = (tag + 1) & TAG_MASK
 
     cocotb.log.info("pool tag: random allocations and frees")
     held = 0
@@ -113,6 +124,32 @@ async def pool_tag_reuse(dut):
 
     assert repeats > 1000, f"only {repeats} reallocations"
     cocotb.log.info("pool tag: %d reallocations checked", repeats)
+
+    # Reset with entries given out and held. The sweep steps every tag once more.
+    cocotb.log.info("pool tag: reset in mid-traffic")
+    dut.pool_valid.value = 0
+    await reset(dut)
+    await sweep(dut)
+    for idx, tag in (await allocate_all(dut)).items():
+        expected = (generation[idx] + 1) & TAG_MASK
+        assert tag == expected, f"entry {idx} tag {tag} after reset, expected {expected}"
+        generation[idx] = (tag + 1) & TAG_MASK
+
+    # A reset in the sweep leaves each tag stepped by one or two sweeps
+    cocotb.log.info("pool tag: reset in the init sweep")
+    dut.pool_valid.value = 0
+    await reset(dut)
+    for _ in range(DEPTH // 2):
+        await FallingEdge(dut.clk)
+    await reset(dut)
+    await sweep(dut)
+    stepped = [0, 0]
+    for idx, tag in (await allocate_all(dut)).items():
+        steps = (tag - generation[idx]) & TAG_MASK
+        assert steps in (1, 2), f"entry {idx} tag {tag} after two resets, base {generation[idx]}"
+        stepped[steps - 1] += 1
+    cocotb.log.info("pool tag: %d entries stepped once, %d twice", *stepped)
+    assert stepped[0] and stepped[1], "the first sweep was not cut short"
 
 
 def test_pool_tag():
