@@ -348,8 +348,13 @@ Wake inputs of the scheduler, one per source (0 rx_proc, 1 txn, 2 loss,
 
 Counters and error-queue entries::
 
-    output cnt_evt_t cnt            // pulses, each counter has one source unit
+    output cnt_evt_t cnt            // pulses, at most one per counter per cycle
     output logic errq_valid, output errq_entry_t errq   // always accepted
+
+Two counters have two sources: ``STALE_TIMER`` (loss recovery and the
+transaction sublayer) and ``RX_DROP_BAD_CONN`` (the intake and the decision
+stage of the receive processor). Where both sources pulse in one cycle, a
+small carry counter holds the second event and sends it in a later cycle.
 
 Events between units
 --------------------

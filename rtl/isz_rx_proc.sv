@@ -850,9 +850,30 @@ module isz_rx_proc #(
 
   assign rxd_valid  = d_out && d_first_act.dlv_valid;
   assign rxc_valid  = d_out && d_first_act.cpl_valid;
-  assign cnt        = intake_cnt | (d_out ? d_first_act.cnt : '0);
   assign errq_valid = d_out && d_first_act.errq_valid;
   assign errq       = d_first_act.errq;
+
+  // Count a format drop at the intake and a connection drop at the decision in one cycle
+  // over two cycles. The carry is bounded by the packets between the two stages.
+  localparam int DROP_CARRY_W = 5;
+
+  cnt_evt_t                decision_cnt;
+  logic [DROP_CARRY_W-1:0] bad_conn_carry;
+  logic [DROP_CARRY_W-1:0] bad_conn_sum;
+
+  assign decision_cnt = d_out ? d_first_act.cnt : '0;
+  assign bad_conn_sum = bad_conn_carry + DROP_CARRY_W'(intake_cnt[CNT_RX_DROP_BAD_CONN]) +
+      DROP_CARRY_W'(decision_cnt[CNT_RX_DROP_BAD_CONN]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bad_conn_carry <= '0;
+    else bad_conn_carry <= bad_conn_sum - DROP_CARRY_W'(bad_conn_sum != '0);
+  end
+
+  always_comb begin
+    cnt                       = intake_cnt | decision_cnt;
+    cnt[CNT_RX_DROP_BAD_CONN] = bad_conn_sum != '0;
+  end
 
   // Output FIFOs
   fu_evt_t                                 fu_in;
@@ -1176,6 +1197,9 @@ module isz_rx_proc #(
 
   a_spare_blocks_stage_a :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) b_spare_valid |-> !a_go);
+
+  a_drop_carry_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bad_conn_carry != '1);
 
   a_take_allocated :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -476,9 +476,25 @@ module isz_transport #(
   logic        [NUM_ERRQ-1:0] errq_valid;
   errq_entry_t [NUM_ERRQ-1:0] errq;
 
+  // Count stale fires of loss recovery and the transaction sublayer in one cycle over two
+  // cycles. The carry is bounded, because the wheel fires at most once a cycle.
+  localparam int STALE_CARRY_W = 4;
+
+  logic [STALE_CARRY_W-1:0] stale_timer_carry;
+  logic [STALE_CARRY_W-1:0] stale_timer_sum;
+
+  assign stale_timer_sum = stale_timer_carry + STALE_CARRY_W'(txn_cnt[CNT_STALE_TIMER]) +
+      STALE_CARRY_W'(loss_cnt[CNT_STALE_TIMER]);
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) stale_timer_carry <= '0;
+    else stale_timer_carry <= stale_timer_sum - STALE_CARRY_W'(stale_timer_sum != '0);
+  end
+
   always_comb begin
     cnt                  = rx_cnt | tx_cnt | txn_cnt | loss_cnt;
     cnt[CNT_STALE_RATE]  = rate_stale;
+    cnt[CNT_STALE_TIMER] = stale_timer_sum != '0;
   end
 
   // Transaction sublayer, on its own context views
@@ -916,6 +932,9 @@ module isz_transport #(
   a_fire_routed : assert property (@(posedge clk)
     disable iff (!rst_n || !rst_sync_n || !reset_seen)
     fire_valid |-> $onehot({loss_fire_valid, txn_fire_valid, wake_valid[3]}));
+  a_stale_carry_bounded : assert property (@(posedge clk)
+    disable iff (!rst_n || !rst_sync_n || !reset_seen)
+    stale_timer_carry != '1);
 `endif
 
 endmodule
