@@ -404,7 +404,9 @@ ULP request (``isz_txn``)
 Transmit event (``isz_tx_sched``)
    The ACK list is served first. An ACK event sends, in this order, an
    owed out-of-window, order-wait or none-pending NACK, the NACK at the
-   NACK cursor (then advances the cursor), or a BACK/EACK built from the
+   NACK cursor (then advances the cursor), the NACK of the NACK list head
+   owed to a query (``head_nack_owed``, or none-pending if the list has
+   emptied since), or a BACK/EACK built from the
    RWIN and RCV segments at that moment. It clears ``ack_owed`` and
    ``unacked`` and stays on the ACK list while more is owed. A data event
    tries, in this order: the head of the retransmit list, a probe
@@ -525,8 +527,9 @@ ACK follow-up (``isz_loss``)
    lost-NACK time sets ``query_pending``, sets ``last_ack_time`` to the
    present, so the query repeats every ``lost_nack_timeout_ns``, and wakes
    the ACK class, which sends the query. The target answers a query by
-   pointing its NACK cursor at the NACK list head, or, with an empty list,
-   by owing ``NK_NONE_PENDING`` and an ACK.
+   setting ``head_nack_owed``, which sends the NACK of the list head once
+   and leaves the NACK cursor alone, or, with an empty list, by owing
+   ``NK_NONE_PENDING`` and an ACK.
 
    A walk that leaves packets on the retransmit list clears
    ``retx_timer_armed`` even while the base trails, so the resend arms the

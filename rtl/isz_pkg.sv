@@ -395,7 +395,8 @@ package isz_pkg;
     logic       retry_valid;
     psn_t       retry_psn;
     attempt_t   retry_attempt;
-    logic [3:0] reserved;
+    logic       head_nack_owed;
+    logic [2:0] reserved;
   } ctx_rcv_t;
 
   typedef struct packed {

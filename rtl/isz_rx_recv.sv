@@ -122,11 +122,10 @@ package isz_rx_recv;
       end else begin
         case (evt.ptype)
 
-          // Point the NACK cursor at the list head, or owe NONE_PENDING and an ACK, which
-          // replaces a lost final ACK
+          // Owe the NACK of the list head, or NONE_PENDING and an ACK, which replaces a lost
+          // final ACK
           PT_NACK_QUERY: begin
-            act.ctx.rcv.nack_cursor       = ctx.rcv.nack.head;
-            act.ctx.rcv.nack_cursor_valid = ctx.rcv.nack.valid;
+            act.ctx.rcv.head_nack_owed    = ctx.rcv.nack.valid;
             act.ctx.rcv.none_pending_owed = !ctx.rcv.nack.valid;
             owe_ack                       = !ctx.rcv.nack.valid;
           end

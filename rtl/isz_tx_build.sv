@@ -233,7 +233,7 @@ module isz_tx_build #(
         nack.nack_kind = NK_NONE_PENDING;
         nack.psn       = ctx.rwin.ack_base;
       end
-      ACK_NACK_CURSOR: begin
+      ACK_NACK_CURSOR, ACK_NACK_HEAD: begin
         nack.nack_kind = build_ttt.dyn.nack_kind;
         nack.psn       = build_ttt.st.psn;
         nack.rsn       = build_ttt.st.rsn;
@@ -391,7 +391,11 @@ module isz_tx_build #(
       case (plan.ack_path)
         ACK_NACK_OOW:   d.rcv.oow_owed = 1'b0;
         ACK_NACK_ORDER: d.rcv.order_wait_owed = 1'b0;
-        ACK_NACK_NONE:  d.rcv.none_pending_owed = 1'b0;
+        ACK_NACK_NONE: begin
+          d.rcv.none_pending_owed = 1'b0;
+          d.rcv.head_nack_owed    = ctx.rcv.head_nack_owed && ctx.rcv.nack.valid;
+        end
+        ACK_NACK_HEAD:  d.rcv.head_nack_owed = 1'b0;
         ACK_NACK_CURSOR: begin
           d.rcv.nack_cursor       = build_ttt.nack_next;
           d.rcv.nack_cursor_valid = ctx.rcv.nack_cursor != ctx.rcv.nack.tail;
@@ -414,15 +418,15 @@ module isz_tx_build #(
       endcase
 
       ack_more = d.rcv.oow_owed || d.rcv.order_wait_owed || d.rcv.none_pending_owed ||
-                 d.rcv.nack_cursor_valid || d.rcv.ack_owed || d.rcv.unacked != '0 ||
-                 d.snd.query_pending;
+                 d.rcv.nack_cursor_valid || d.rcv.head_nack_owed || d.rcv.ack_owed ||
+                 d.rcv.unacked != '0 || d.snd.query_pending;
       d.outcome = active && ack_more ? FIN_REQUEUE : FIN_DROP;
       d.mask[SEG_RCV] = d.rcv != ctx.rcv;
       d.mask[SEG_SND] = d.snd != ctx.snd;
 
       d.cnt[CNT_TX_PACKETS] = d.send;
       d.cnt[CNT_NACK_SENT] = plan.ack_path inside {ACK_NACK_OOW, ACK_NACK_ORDER, ACK_NACK_NONE,
-                                                    ACK_NACK_CURSOR};
+                                                    ACK_NACK_CURSOR, ACK_NACK_HEAD};
     end else begin
       case (plan.data_path)
         DATA_RETX: begin

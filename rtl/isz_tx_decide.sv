@@ -410,6 +410,8 @@ module isz_tx_decide #(
       else if (plan_ctx.rcv.order_wait_owed) plan.ack_path = ACK_NACK_ORDER;
       else if (plan_ctx.rcv.none_pending_owed) plan.ack_path = ACK_NACK_NONE;
       else if (plan_ctx.rcv.nack_cursor_valid) plan.ack_path = ACK_NACK_CURSOR;
+      else if (plan_ctx.rcv.head_nack_owed)
+        plan.ack_path = plan_ctx.rcv.nack.valid ? ACK_NACK_HEAD : ACK_NACK_NONE;
       else if (plan_ctx.rcv.ack_owed || plan_ctx.rcv.unacked != '0) plan.ack_path = ACK_BITMAP;
       else if (plan_ctx.snd.query_pending) plan.ack_path = ACK_QUERY;
     end else if (active) begin
@@ -443,7 +445,9 @@ module isz_tx_decide #(
 
   assign plan_read.desc      = plan_ctx.snd.retx.valid ? plan_ctx.snd.retx.head :
                                                          plan_ctx.snd.send_order.tail;
-  assign plan_read.ttt       = plan_ack ? plan_ctx.rcv.nack_cursor : plan_ctx.txn.pull_data_q.head;
+  assign plan_read.ttt       = !plan_ack ? plan_ctx.txn.pull_data_q.head :
+                               plan_ctx.rcv.nack_cursor_valid ? plan_ctx.rcv.nack_cursor :
+                                                                plan_ctx.rcv.nack.head;
   assign plan_read.rnr       = plan_ctx.txn.rnr_q.head;
   assign plan_read.candidate = plan.candidate == CAND_PULL_REQ ? plan_ctx.txn.pull_q.head :
                                                                  plan_ctx.txn.push_q.head;
@@ -474,7 +478,8 @@ module isz_tx_decide #(
   function automatic reads_t reads_of(logic ack, plan_t p);
     reads_t reads;
     reads.desc      = !ack && (p.data_path == DATA_RETX || p.data_path == DATA_PROBE);
-    reads.ttt       = ack ? p.ack_path == ACK_NACK_CURSOR : p.data_path == DATA_PULL_DATA;
+    reads.ttt       = ack ? p.ack_path inside {ACK_NACK_CURSOR, ACK_NACK_HEAD} :
+                            p.data_path == DATA_PULL_DATA;
     reads.rnr       = !ack && p.data_path == DATA_QUEUES && p.rnr_read;
     reads.candidate = !ack && p.data_path == DATA_QUEUES && p.candidate != CAND_NONE;
     return reads;

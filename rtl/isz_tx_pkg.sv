@@ -60,7 +60,8 @@ package isz_tx_pkg;
     ACK_NACK_NONE   = 3'd3,
     ACK_NACK_CURSOR = 3'd4,
     ACK_BITMAP      = 3'd5,
-    ACK_QUERY       = 3'd6
+    ACK_QUERY       = 3'd6,
+    ACK_NACK_HEAD   = 3'd7
   } ack_path_e;
 
   typedef enum logic [2:0] {

@@ -553,6 +553,7 @@ module isz_txn_reclaim #(
       rcv.nack_cursor       <= '0;
       rcv.nack_cursor_valid <= 1'b0;
       rcv.none_pending_owed <= 1'b0;
+      rcv.head_nack_owed    <= 1'b0;
       rcv.oow_owed          <= 1'b0;
       rcv.order_wait_owed   <= 1'b0;
       rcv.rnr_blocked       <= 1'b0;

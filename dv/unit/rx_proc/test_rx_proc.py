@@ -413,8 +413,8 @@ async def rx_resync_and_retry(dut):
 
 @cocotb.test()
 async def rx_nack_query(dut):
-    """A NACK query points the cursor at the NACK list head, or with an empty list owes
-    NONE_PENDING and an ACK."""
+    """A NACK query owes the NACK of the list head and leaves the cursor alone, or with an empty
+    list owes NONE_PENDING and an ACK."""
     tb = Harness(dut, seed=12)
     tb.activate(1)
     tb.activate(2)
@@ -424,12 +424,12 @@ async def rx_nack_query(dut):
     tb.push(2, ptype="PT_NACK_QUERY", psn=0)
     await tb.settle()
     listed = tb.get_ctx(1)["rcv"]
-    assert (listed["nack_cursor"], listed["nack_cursor_valid"]) == (5, 1)
+    assert listed["head_nack_owed"] == 1 and listed["nack_cursor_valid"] == 0
     assert listed["none_pending_owed"] == 0 and listed["ack_owed"] == 0
     empty = tb.get_ctx(2)["rcv"]
     cocotb.log.info("empty list: none pending %d, ACK owed %d", empty["none_pending_owed"],
                     empty["ack_owed"])
-    assert empty["nack_cursor_valid"] == 0
+    assert empty["nack_cursor_valid"] == 0 and empty["head_nack_owed"] == 0
     assert empty["none_pending_owed"] == 1 and empty["ack_owed"] == 1
 
 

@@ -176,6 +176,8 @@ class Model:
             return "none"
         if rcv["nack_cursor_valid"]:
             return "cursor"
+        if rcv["head_nack_owed"]:
+            return "head" if rcv["nack"]["valid"] else "none"
         if rcv["ack_owed"] or rcv["unacked"]:
             return "bitmap"
         if self.ctx[conn]["snd"]["query_pending"]:
@@ -382,6 +384,15 @@ class Model:
         elif kind == "none":
             fields.update(nack_kind=NK_NONE_PENDING, psn=rwin["ack_base"], req_window=0)
             rcv["none_pending_owed"] = 0
+            rcv["head_nack_owed"] &= rcv["nack"]["valid"]
+        elif kind == "head":
+            entry = self.ttt[rcv["nack"]["head"]]
+            kind_of = entry["dyn"]["nack_kind"]
+            fields.update(nack_kind=kind_of, psn=entry["st"]["psn"], rsn=entry["st"]["rsn"],
+                          itt_idx=entry["st"]["itt_idx"], attempt=entry["st"]["attempt"],
+                          code=entry["dyn"]["code"] if kind_of == NK_CIE else 0,
+                          delay=entry["dyn"]["delay"] if kind_of == NK_RNR else 0, req_window=0)
+            rcv["head_nack_owed"] = 0
         elif kind == "cursor":
             cursor = rcv["nack_cursor"]
             entry = self.ttt[cursor]
@@ -842,7 +853,8 @@ class Bench:
                                 ("rnr_q", model.rnr_q), ("pull_data_q", model.pull_data_q)):
                 self.check_list(conn, name, got["txn"][name], table[conn])
             for name in ("unacked", "ack_owed", "oow_owed", "order_wait_owed",
-                         "none_pending_owed", "nack_cursor_valid", "retry_valid"):
+                         "none_pending_owed", "nack_cursor_valid", "head_nack_owed",
+                         "retry_valid"):
                 if got["rcv"][name] != want["rcv"][name]:
                     self.fail(f"conn {conn} rcv.{name} {got['rcv'][name]} expected "
                               f"{want['rcv'][name]}")
@@ -1016,6 +1028,7 @@ async def ack_class(dut):
         if nacks:
             start = rng.randrange(len(nacks))
             rcv.update(nack_cursor=nacks[start], nack_cursor_valid=1)
+        rcv["head_nack_owed"] = int(rng.random() < 0.4)
         ctx["snd"]["query_pending"] = int(rng.random() < 0.5)
         pushes = bench.queue_itt(conn, ctx, OP_PUSH, 12, rng.randrange(PSN_MOD))
         ctx["txn"]["push_q"] = bench.as_list(pushes)

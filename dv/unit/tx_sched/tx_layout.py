@@ -78,7 +78,7 @@ RCV = Struct(
     ("order_wait_rsn", 24), ("order_wait_itt", POOL_W), ("order_wait_attempt", 3),
     ("order_wait_code", 8), ("rnr_blocked", 1),
     ("rnr_blocked_rsn", 24), ("retry_valid", 1), ("retry_psn", 24), ("retry_attempt", 3),
-    ("reserved", 4))
+    ("head_nack_owed", 1), ("reserved", 3))
 
 TXN = Struct(
     ("next_rsn", 24), ("itt_list", LIST), ("push_q", LIST), ("pull_q", LIST), ("rnr_q", LIST),
