@@ -477,8 +477,9 @@ Received header (``isz_rx_proc``)
    ITT and TTT lists are empty arms ``TK_RECLAIM`` for its arrival time
    plus ``reclaim_timeout_ns``. This arm has its own output queue, because
    the same packet can also arm the ACK timer. Pull data checks the ITT
-   entry (connection, RSN, state) and marks it received. An unordered pull
-   completes at once. ACKs update the PEER segment, the RACK time and RTT,
+   entry (connection, RSN, state), marks it received and keeps its length
+   in ``received_length``, beside the request length that a walk reports
+   for a pull it ends. An unordered pull completes at once. ACKs update the PEER segment, the RACK time and RTT,
    clear ``tx_blocked`` and wake the scheduler, send one rate event and
    queue one follow-up. An ACK whose follow-up finds the queue full arms
    ``TK_RETX`` for the present instead, and the fire runs the same walk.

@@ -547,6 +547,7 @@ package isz_pkg;
     attempt_t   attempt;
     pidx_t      desc_idx;
     logic       data_received;
+    len_t       received_length;
     t1_t        due;
   } itt_dyn_t;
 

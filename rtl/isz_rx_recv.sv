@@ -225,8 +225,8 @@ package isz_rx_recv;
                 act.itt_entry.mask[ITT_G_DYN] = 1'b1;
                 act.itt_entry.mask[ITT_G_STATIC] = 1'b1;
                 act.itt_entry.data = itt;
-                // A pull completed in error keeps its request length
-                act.itt_entry.data.st.length = hdr.code != '0 ? itt.st.length : len_t'(hdr.length);
+                // Keep the request length beside the received one, which only a success reports
+                act.itt_entry.data.dyn.received_length = len_t'(hdr.length);
                 act.itt_entry.data.dyn.data_received = 1'b1;
                 act.itt_entry.data.dyn.status = hdr.code != '0 ? ST_CIE : ST_SUCCESS;
                 act.itt_entry.data.dyn.code = hdr.code;
@@ -239,7 +239,8 @@ package isz_rx_recv;
                   act.cpl.rsn                  = itt.st.rsn;
                   act.cpl.status               = act.itt_entry.data.dyn.status;
                   act.cpl.code                 = hdr.code;
-                  act.cpl.length               = act.itt_entry.data.st.length;
+                  act.cpl.length               = hdr.code != '0 ? itt.st.length :
+                                                                  len_t'(hdr.length);
                 end
               end
             end

@@ -192,7 +192,8 @@ module isz_txn_complete #(
     cpl_data.rsn    = e.st.rsn;
     cpl_data.status = e.dyn.status;
     cpl_data.code   = e.dyn.code;
-    cpl_data.length = e.st.length;
+    cpl_data.length = pull && e.dyn.data_received && e.dyn.status == ST_SUCCESS ?
+        e.dyn.received_length : e.st.length;
   end
 
   assign cpl_valid  = take && report;

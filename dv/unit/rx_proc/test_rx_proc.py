@@ -332,7 +332,7 @@ async def rx_pull_data(dut):
     tb.activate(1)
     await tb.start()
     for idx, rsn in ((5, 9), (6, 10)):
-        tb.itt.put(idx, st=dict(conn=1, rsn=rsn, op=1, tag=0x55 + idx),
+        tb.itt.put(idx, st=dict(conn=1, rsn=rsn, op=1, tag=0x55 + idx, length=300),
                    dyn=dict(state=E["ITT_SENT"]))
 
     tb.push(1, ptype="PT_PULL_DATA", psn=0, rsn=9, itt_idx=5, length=100)
@@ -344,7 +344,8 @@ async def rx_pull_data(dut):
     assert tb.cpl[0]["status"] == E["ST_SUCCESS"]
     entry = tb.itt.get(5)
     assert entry["dyn"]["state"] == E["ITT_REPORTED"] and entry["dyn"]["data_received"] == 1
-    assert entry["st"]["length"] == 100
+    # The entry keeps its request length for a walk that ends the pull in another way
+    assert entry["st"]["length"] == 300 and entry["dyn"]["received_length"] == 100
     entry = tb.itt.get(6)
     assert entry["dyn"]["state"] == E["ITT_COMPLETE"]
     assert entry["dyn"]["status"] == E["ST_RETRY_EXHAUSTED"]

@@ -16,7 +16,7 @@ from txn_types import (  # noqa: E402
     CNT_STALE_ANSWER, CNT_STALE_TIMER, CONN_ACTIVE, CONN_ERROR, CONN_IDLE, CONN_RECLAIMING, CTX,
     DATA_WIN, DESC, EQ_RECLAIMED, ITT_COMPLETE, ITT_QUEUED, ITT_REPORTED, ITT_SENT, NK_CIE, NK_RNR,
     OP_PULL, OP_PUSH, PT_PULL_DATA, PT_PUSH, RSP_CIE, RSP_RNR, RSP_SUCCESS, ST_NOT_ACTIVE,
-    ST_RECLAIMED, ST_RETRY_EXHAUSTED, ST_TORN_DOWN, TK_ACK, TK_RECLAIM, TK_RETX, TK_RNR,
+    ST_RECLAIMED, ST_RETRY_EXHAUSTED, ST_SUCCESS, ST_TORN_DOWN, TK_ACK, TK_RECLAIM, TK_RETX, TK_RNR,
     TTT_CLOSED, TTT_FREE, TTT_HELD, TTT_NACKED, TTT_PULL_QUEUED, TTT_RNR_WAIT, TTT_WITH_ULP,
     serial_lt, t1_before_eq)
 
@@ -175,9 +175,11 @@ def expected_walk(bench, ctx, budget=8):
         if not (report or silent):
             break
         if report:
+            # A successful pull reports the data length received, anything else its request
+            received = st["op"] == OP_PULL and dyn["data_received"] and dyn["status"] == ST_SUCCESS
             reports.append({"conn": st["conn"], "op": st["op"], "tag": st["tag"],
                             "rsn": st["rsn"], "status": dyn["status"], "code": dyn["code"],
-                            "length": st["length"]})
+                            "length": dyn["received_length"] if received else st["length"]})
         frees.append((head, st["op"]))
         steps += 1
         count -= 1
@@ -241,6 +243,7 @@ async def completion_walk(dut):
                         entry["dyn"]["state"] = ITT_REPORTED
                     else:
                         entry["dyn"]["data_received"] = 1
+                        entry["dyn"]["received_length"] = (entry["st"]["length"] * 7 + 1) % 4097
                 elif entry["st"]["op"] == OP_PUSH and entry["dyn"]["state"] == ITT_SENT and \
                         rng.random() < 0.03:
                     entry["dyn"]["state"] = ITT_COMPLETE

@@ -116,7 +116,8 @@ def view_of(view, ctx):
 ITT_STATIC = Struct([("conn", CONN_W), ("rsn", 24), ("tag", 16), ("op", 1), ("length", 13),
                      ("handle", 48), ("start_time", 32)])
 ITT_DYN = Struct([("state", 3), ("status", 3), ("code", 8), ("psn", 24), ("attempt", 3),
-                  ("desc_idx", POOL_W), ("data_received", 1), ("due", 32)])
+                  ("desc_idx", POOL_W), ("data_received", 1), ("received_length", 13),
+                  ("due", 32)])
 ITT = Struct([("st", ITT_STATIC), ("dyn", ITT_DYN), ("q_next", POOL_W), ("rsn_next", POOL_W)])
 ITT_GROUPS = [POOL_W, POOL_W, ITT_DYN.width, ITT_STATIC.width]
 
