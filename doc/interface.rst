@@ -1397,8 +1397,9 @@ unless a row below says otherwise.
        connection.
    * - Modify command and rate result for one connection
      - Both apply. Modify changes only the delay targets and keeps the
-       generation. A rate result changes everything but the targets, so a
-       result whose event was made before the modify keeps the new targets.
+       generation. A rate result writes the windows, ``last_decrease`` and
+       ``rtt`` and keeps the targets in force, so a result whose event was
+       made before the modify does not undo it.
    * - Reclaim timer and completion of the oldest entry
      - Whichever is admitted first. A timer that finds no entry past the
        timeout re-arms for the next one.
