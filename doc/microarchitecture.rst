@@ -479,7 +479,8 @@ Received header (``isz_rx_proc``)
    the same packet can also arm the ACK timer. Pull data checks the ITT
    entry (connection, RSN, state), marks it received and keeps its length
    in ``received_length``, beside the request length that a walk reports
-   for a pull it ends. An unordered pull completes at once. ACKs update the PEER segment, the RACK time and RTT,
+   for a pull it ends. An unordered pull completes at once. ACKs update
+   the PEER segment, the RACK time and RTT,
    clear ``tx_blocked`` and wake the scheduler, send one rate event and
    queue one follow-up. An ACK whose follow-up finds the queue full arms
    ``TK_RETX`` for the present instead, and the fire runs the same walk.
