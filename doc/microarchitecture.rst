@@ -289,8 +289,11 @@ Only ``isz_tx_sched`` allocates descriptors, only ``isz_txn`` allocates ITT
 entries and only ``isz_rx_proc`` allocates TTT entries.
 
 TTT allocations pass through ``isz_pool_tag``, which gives each entry its own
-8-bit allocation tag. The tags sit in an ``isz_ram_1r1w`` of ``DEPTH`` words,
-cleared by a sweep after reset. The tag of the entry at the free-list head is
+8-bit allocation tag. The tags sit in an ``isz_ram_1r1w`` of ``DEPTH`` words.
+After reset a sweep reads every word and writes it back plus one, one word
+per cycle, so the sweep takes ``DEPTH + 1`` cycles. The RAM is not cleared,
+because its contents survive a reset of the block and an answer held across
+the reset must not match. The tag of the entry at the free-list head is
 read one cycle after the entry leaves the pool, and the entry and its tag wait
 in a three-place hold buffer until ``isz_rx_proc`` takes them. At the
 allocation the tag plus one is written back, so the next allocation of the
@@ -345,8 +348,13 @@ Wake inputs of the scheduler, one per source (0 rx_proc, 1 txn, 2 loss,
 
 Counters and error-queue entries::
 
-    output cnt_evt_t cnt            // pulses, each counter has one source unit
+    output cnt_evt_t cnt            // pulses, at most one per counter per cycle
     output logic errq_valid, output errq_entry_t errq   // always accepted
+
+Two counters have two sources: ``STALE_TIMER`` (loss recovery and the
+transaction sublayer) and ``RX_DROP_BAD_CONN`` (the intake and the decision
+stage of the receive processor). Where both sources pulse in one cycle, a
+small carry counter holds the second event and sends it in a later cycle.
 
 Events between units
 --------------------
@@ -396,7 +404,9 @@ ULP request (``isz_txn``)
 Transmit event (``isz_tx_sched``)
    The ACK list is served first. An ACK event sends, in this order, an
    owed out-of-window, order-wait or none-pending NACK, the NACK at the
-   NACK cursor (then advances the cursor), or a BACK/EACK built from the
+   NACK cursor (then advances the cursor), the NACK of the NACK list head
+   owed to a query (``head_nack_owed``, or none-pending if the list has
+   emptied since), or a BACK/EACK built from the
    RWIN and RCV segments at that moment. It clears ``ack_owed`` and
    ``unacked`` and stays on the ACK list while more is owed. A data event
    tries, in this order: the head of the retransmit list, a probe
@@ -467,14 +477,19 @@ Received header (``isz_rx_proc``)
    ITT and TTT lists are empty arms ``TK_RECLAIM`` for its arrival time
    plus ``reclaim_timeout_ns``. This arm has its own output queue, because
    the same packet can also arm the ACK timer. Pull data checks the ITT
-   entry (connection, RSN, state) and marks it received. An unordered pull
-   completes at once. ACKs update the PEER segment, the RACK time and RTT,
+   entry (connection, RSN, state), marks it received and keeps its length
+   in ``received_length``, beside the request length that a walk reports
+   for a pull it ends. An unordered pull completes at once. ACKs update
+   the PEER segment, the RACK time and RTT,
    clear ``tx_blocked`` and wake the scheduler, send one rate event and
    queue one follow-up. An ACK whose follow-up finds the queue full arms
    ``TK_RETX`` for the present instead, and the fire runs the same walk.
    NACKs act on the ITT entry whose index, RSN and
    attempt they echo. An RNR NACK of attempt 7 is handled like a CIE NACK,
-   with status ``ST_RETRY_EXHAUSTED``.
+   with status ``ST_RETRY_EXHAUSTED``. Every ACK keeps its ``t1``,
+   ``rx_time`` and ``residence`` in the CC segment and sets ``has_sample``,
+   and an RNR NACK that is retried sends its rate event from that sample,
+   or none before the first ACK.
 
 ACK follow-up (``isz_loss``)
    Walk the send-order list from its head: free every descriptor the peer
@@ -514,8 +529,9 @@ ACK follow-up (``isz_loss``)
    lost-NACK time sets ``query_pending``, sets ``last_ack_time`` to the
    present, so the query repeats every ``lost_nack_timeout_ns``, and wakes
    the ACK class, which sends the query. The target answers a query by
-   pointing its NACK cursor at the NACK list head, or, with an empty list,
-   by owing ``NK_NONE_PENDING`` and an ACK.
+   setting ``head_nack_owed``, which sends the NACK of the list head once
+   and leaves the NACK cursor alone, or, with an empty list, by owing
+   ``NK_NONE_PENDING`` and an ACK.
 
    A walk that leaves packets on the retransmit list clears
    ``retx_timer_armed`` even while the base trails, so the resend arms the
@@ -547,9 +563,10 @@ ULP answer (``isz_txn``)
 
 Rate result (``isz_rate_port``)
    The rate table in the scheduler is written directly by the engine. The
-   rate port acquires the connection, writes the CC segment if the
-   generation still matches, clears ``pending``, and on ``retrigger`` sends
-   one more event from the stored sample. Each result becomes eligible for
+   rate port acquires the connection, writes the congestion state except the
+   targets if the generation still matches, clears ``pending``, and on
+   ``retrigger`` sends one more event from the stored sample and the state
+   just written. Each result becomes eligible for
    its acquire 6 cycles after it arrives (``ACQUIRE_DELAY``). The same
    result may wake the connection in the scheduler, and the delay lets that
    transmit acquire be admitted first, so the decision does not wait behind

@@ -395,7 +395,8 @@ package isz_pkg;
     logic       retry_valid;
     psn_t       retry_psn;
     attempt_t   retry_attempt;
-    logic [3:0] reserved;
+    logic       head_nack_owed;
+    logic [2:0] reserved;
   } ctx_rcv_t;
 
   typedef struct packed {
@@ -425,6 +426,7 @@ package isz_pkg;
     logic [CC_STATE_W-1:0] state;
     logic                  pending;
     logic                  retrigger;
+    logic                  has_sample;
     rue_kind_e             sample_kind;
     logic [15:0]           sample_acked;
     t1_t                   sample_t1;
@@ -545,6 +547,7 @@ package isz_pkg;
     attempt_t   attempt;
     pidx_t      desc_idx;
     logic       data_received;
+    len_t       received_length;
     t1_t        due;
   } itt_dyn_t;
 

@@ -122,11 +122,10 @@ package isz_rx_recv;
       end else begin
         case (evt.ptype)
 
-          // Point the NACK cursor at the list head, or owe NONE_PENDING and an ACK, which
-          // replaces a lost final ACK
+          // Owe the NACK of the list head, or NONE_PENDING and an ACK, which replaces a lost
+          // final ACK
           PT_NACK_QUERY: begin
-            act.ctx.rcv.nack_cursor       = ctx.rcv.nack.head;
-            act.ctx.rcv.nack_cursor_valid = ctx.rcv.nack.valid;
+            act.ctx.rcv.head_nack_owed    = ctx.rcv.nack.valid;
             act.ctx.rcv.none_pending_owed = !ctx.rcv.nack.valid;
             owe_ack                       = !ctx.rcv.nack.valid;
           end
@@ -226,8 +225,8 @@ package isz_rx_recv;
                 act.itt_entry.mask[ITT_G_DYN] = 1'b1;
                 act.itt_entry.mask[ITT_G_STATIC] = 1'b1;
                 act.itt_entry.data = itt;
-                // A pull completed in error keeps its request length
-                act.itt_entry.data.st.length = hdr.code != '0 ? itt.st.length : len_t'(hdr.length);
+                // Keep the request length beside the received one, which only a success reports
+                act.itt_entry.data.dyn.received_length = len_t'(hdr.length);
                 act.itt_entry.data.dyn.data_received = 1'b1;
                 act.itt_entry.data.dyn.status = hdr.code != '0 ? ST_CIE : ST_SUCCESS;
                 act.itt_entry.data.dyn.code = hdr.code;
@@ -240,7 +239,8 @@ package isz_rx_recv;
                   act.cpl.rsn                  = itt.st.rsn;
                   act.cpl.status               = act.itt_entry.data.dyn.status;
                   act.cpl.code                 = hdr.code;
-                  act.cpl.length               = act.itt_entry.data.st.length;
+                  act.cpl.length               = hdr.code != '0 ? itt.st.length :
+                                                                  len_t'(hdr.length);
                 end
               end
             end

@@ -247,6 +247,40 @@ async def rx_first_sample_before_zero(dut):
     assert snd["rack_t1"] == echo and snd["srtt"] == 1000
 
 
+def rate_event(word):
+    """Split a rate event into its sample fields."""
+    return dict(kind=word >> 240 & 3, acked=word >> 224 & 0xFFFF, t1=word >> 192 & 0xFFFFFFFF,
+                rx_time=word >> 160 & 0xFFFFFFFF, residence=word >> 128 & 0xFFFFFFFF)
+
+
+@cocotb.test()
+async def rx_nack_rate_sample(dut):
+    """An RNR NACK repeats the delay sample of the last ACK, at either half of the time range."""
+    tb = Harness(dut, seed=7)
+    await tb.start()
+    for conn, high in ((1, 0), (2, 1 << 31)):
+        tb.activate(conn)
+        rx_time = high | (tb.now() + 4000)
+        echo = rx_time - 1010
+        sample = dict(t1=echo, rx_time=rx_time, residence=250)
+        tb.itt.put(conn, st=dict(conn=conn, rsn=3, op=0, tag=conn),
+                   dyn=dict(state=E["ITT_SENT"], psn=40, attempt=0))
+        tb.ack(conn, rx_time=rx_time, rcv_base=1, ack_base=1, echo_t1=echo, residence=250)
+        await tb.settle()
+        assert rate_event(tb.out["rue"][-1]) == dict(sample, kind=E["RUE_ACK"], acked=1)
+
+        cocotb.log.info("RNR NACK on connection %d after its rate result", conn)
+        tb.set_ctx(conn, cc=dict(pending=0))
+        tb.push(conn, ptype="PT_NACK", nack_kind=E["NK_RNR"], itt_idx=conn, rsn=3, psn=40,
+                attempt=0, delay=50, rx_time=rx_time + 3000)
+        await tb.settle()
+        event = rate_event(tb.out["rue"][-1])
+        cocotb.log.info("NACK event %s", event)
+        assert len(tb.out["rue"]) == 2 * conn
+        assert event == dict(sample, kind=E["RUE_NACK"], acked=0)
+        assert tb.get_ctx(conn)["cc"]["pending"] == 1
+
+
 @cocotb.test()
 async def rx_nack(dut):
     """RNR and CIE NACKs queue their ITT entries, stale NACKs are ignored, others go to loss."""
@@ -269,7 +303,8 @@ async def rx_nack(dut):
     ctx = tb.get_ctx(1)
     assert ctx["txn"]["rnr_q"] == dict(head=3, tail=3, valid=1)
     assert ctx["peer"]["retry_valid"] == 1 and ctx["peer"]["retry_psn"] == 23
-    assert ctx["cc"]["pending"] == 1 and len(tb.out["rue"]) == 1
+    # No ACK has given a delay sample yet, so the NACK makes no rate event
+    assert ctx["cc"]["pending"] == 0 and len(tb.out["rue"]) == 0
 
     cocotb.log.info("CIE NACK, stale NACK and order-wait NACK")
     tb.push(1, ptype="PT_NACK", nack_kind=E["NK_CIE"], itt_idx=4, rsn=8, psn=24, attempt=0,
@@ -297,7 +332,7 @@ async def rx_pull_data(dut):
     tb.activate(1)
     await tb.start()
     for idx, rsn in ((5, 9), (6, 10)):
-        tb.itt.put(idx, st=dict(conn=1, rsn=rsn, op=1, tag=0x55 + idx),
+        tb.itt.put(idx, st=dict(conn=1, rsn=rsn, op=1, tag=0x55 + idx, length=300),
                    dyn=dict(state=E["ITT_SENT"]))
 
     tb.push(1, ptype="PT_PULL_DATA", psn=0, rsn=9, itt_idx=5, length=100)
@@ -309,7 +344,8 @@ async def rx_pull_data(dut):
     assert tb.cpl[0]["status"] == E["ST_SUCCESS"]
     entry = tb.itt.get(5)
     assert entry["dyn"]["state"] == E["ITT_REPORTED"] and entry["dyn"]["data_received"] == 1
-    assert entry["st"]["length"] == 100
+    # The entry keeps its request length for a walk that ends the pull in another way
+    assert entry["st"]["length"] == 300 and entry["dyn"]["received_length"] == 100
     entry = tb.itt.get(6)
     assert entry["dyn"]["state"] == E["ITT_COMPLETE"]
     assert entry["dyn"]["status"] == E["ST_RETRY_EXHAUSTED"]
@@ -378,8 +414,8 @@ async def rx_resync_and_retry(dut):
 
 @cocotb.test()
 async def rx_nack_query(dut):
-    """A NACK query points the cursor at the NACK list head, or with an empty list owes
-    NONE_PENDING and an ACK."""
+    """A NACK query owes the NACK of the list head and leaves the cursor alone, or with an empty
+    list owes NONE_PENDING and an ACK."""
     tb = Harness(dut, seed=12)
     tb.activate(1)
     tb.activate(2)
@@ -389,12 +425,12 @@ async def rx_nack_query(dut):
     tb.push(2, ptype="PT_NACK_QUERY", psn=0)
     await tb.settle()
     listed = tb.get_ctx(1)["rcv"]
-    assert (listed["nack_cursor"], listed["nack_cursor_valid"]) == (5, 1)
+    assert listed["head_nack_owed"] == 1 and listed["nack_cursor_valid"] == 0
     assert listed["none_pending_owed"] == 0 and listed["ack_owed"] == 0
     empty = tb.get_ctx(2)["rcv"]
     cocotb.log.info("empty list: none pending %d, ACK owed %d", empty["none_pending_owed"],
                     empty["ack_owed"])
-    assert empty["nack_cursor_valid"] == 0
+    assert empty["nack_cursor_valid"] == 0 and empty["head_nack_owed"] == 0
     assert empty["none_pending_owed"] == 1 and empty["ack_owed"] == 1
 
 

@@ -78,7 +78,7 @@ RCV = Struct(
     ("order_wait_rsn", 24), ("order_wait_itt", POOL_W), ("order_wait_attempt", 3),
     ("order_wait_code", 8), ("rnr_blocked", 1),
     ("rnr_blocked_rsn", 24), ("retry_valid", 1), ("retry_psn", 24), ("retry_attempt", 3),
-    ("reserved", 4))
+    ("head_nack_owed", 1), ("reserved", 3))
 
 TXN = Struct(
     ("next_rsn", 24), ("itt_list", LIST), ("push_q", LIST), ("pull_q", LIST), ("rnr_q", LIST),
@@ -86,7 +86,7 @@ TXN = Struct(
     ("itt_count", POOL_W + 1), ("ttt_count", POOL_W + 1), ("reserved", 4))
 
 CC = Struct(
-    ("state", 128), ("pending", 1), ("retrigger", 1), ("sample_kind", 2),
+    ("state", 128), ("pending", 1), ("retrigger", 1), ("has_sample", 1), ("sample_kind", 2),
     ("sample_acked", 16), ("sample_t1", 32), ("sample_rx_time", 32), ("sample_residence", 32))
 
 CTX = Struct(("cc", CC), ("txn", TXN), ("rcv", RCV), ("rwin", RWIN), ("peer", PEER),
@@ -105,7 +105,8 @@ DESC = Struct(("st", DESC_STATIC), ("dyn", DESC_DYN), ("next", POOL_W))
 ITT_STATIC = Struct(("conn", CONN_W), ("rsn", 24), ("tag", 16), ("op", 1), ("length", 13),
                     ("handle", 48), ("start_time", 32))
 ITT_DYN = Struct(("state", 3), ("status", 3), ("code", 8), ("psn", 24), ("attempt", 3),
-                 ("desc_idx", POOL_W), ("data_received", 1), ("due", 32))
+                 ("desc_idx", POOL_W), ("data_received", 1), ("received_length", 13),
+                 ("due", 32))
 ITT = Struct(("st", ITT_STATIC), ("dyn", ITT_DYN), ("q_next", POOL_W), ("rsn_next", POOL_W))
 
 TTT_STATIC = Struct(("conn", CONN_W), ("op", 1), ("rsn", 24), ("psn", 24), ("itt_idx", POOL_W),
