@@ -882,9 +882,9 @@ duplicate. ACKs, NACKs and NACK queries are not placed in a window.
 
 The out-of-window, order-wait and none-pending NACKs have one slot each per
 connection. When a second NACK of one of these kinds is owed before the
-first is sent, only the second is sent. ``rx_tready`` can fall for a few
-cycles while the block is busy, but never for lack of a pool entry or a ULP
-slot.
+first is built (see `Acknowledgements`_), only the second is sent.
+``rx_tready`` can fall for a few cycles while the block is busy, but never
+for lack of a pool entry or a ULP slot.
 
 A new push or pull request takes a target transaction (TTT) entry and a
 delivery slot, and its received bit is set. It is then delivered, or on an
@@ -921,19 +921,29 @@ any of these happens:
 * the ULP answers a push with success, or a resync closes a PSN,
 * an RNR retry is accepted.
 
-An owed ACK is built when it is sent, from the receiver's state at that
-moment, so several reasons to acknowledge give one ACK. It is a BACK when
-both data bitmaps are empty, and an EACK otherwise. Sending it clears the
-count and the owed state.
+An owed ACK carries the receiver's state at the moment it is built, so
+several reasons to acknowledge give one ACK. It is a BACK when both data
+bitmaps are empty, and an EACK otherwise. Building it clears the count and
+the owed state.
+
+Every ACK-class packet (BACK, EACK, NACK and NACK query) is built shortly
+before it goes on the transmit stream. Its header is first offered on
+``tx_tdata`` 3 cycles after it is built when nothing waits ahead of it, and
+at most 8 cycles after it is built. Cycles in which ``tx_tvalid`` is high and
+``tx_tready`` low, and cycles in which a paced data header goes on the
+stream ahead of it, are not counted. The block starts no ACK-class packet in
+the cycle after a cycle in which the stream stalled, so while you hold
+``tx_tready`` low behind a waiting beat, owed ACKs and NACKs are not built
+and data packets that were not yet started wait behind them.
 
 ``echo_t1`` is the latest T1 (in serial order) among the data-window and
 request-window packets that arrived since the last ACK, duplicates included.
-``residence`` is the low 32 bits of ``now_ns`` when the ACK is built, minus
-the receive time of the packet whose T1 is echoed. When nothing arrived
-since the last ACK, the previous T1 and receive time are used again. The
-retry receipt (``retry_valid``, ``retry_psn``, ``retry_attempt``) names the
-last RNR retry accepted since the last ACK and is cleared when the ACK is
-sent.
+``residence`` is the low 32 bits of ``now_ns`` in the cycle before the ACK's
+header is first offered on ``tx_tdata``, minus the receive time of the
+packet whose T1 is echoed. When nothing arrived since the last ACK, the
+previous T1 and receive time are used again. The retry receipt
+(``retry_valid``, ``retry_psn``, ``retry_attempt``) names the last RNR retry
+accepted since the last ACK and is cleared when the ACK is built.
 
 At the sender, an ACK updates the peer's three windows. For each window, a
 later base replaces the stored base and bitmap, an equal base ORs the

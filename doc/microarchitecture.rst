@@ -398,7 +398,13 @@ Transmit event (``isz_tx_sched``)
    owed out-of-window, order-wait or none-pending NACK, the NACK at the
    NACK cursor (then advances the cursor), or a BACK/EACK built from the
    RWIN and RCV segments at that moment. It clears ``ack_owed`` and
-   ``unacked`` and stays on the ACK list while more is owed. A data event
+   ``unacked`` and stays on the ACK list while more is owed. An ACK event is
+   not started in the cycle after a stall of the transmit stream, and the
+   reservation of the direct queue leaves at most 7 beats ahead of a built
+   ACK, which gives the bound in the Interface specification,
+   Acknowledgements. The build stage leaves the echoed receive time in
+   ``residence``, and ``isz_tx_out`` subtracts it from ``now`` as it loads
+   the header into the stream register. A data event
    tries, in this order: the head of the retransmit list, a probe
    (``probe_pending``), pull data (head of ``pull_data_q``), the RNR and resync queue (``rnr_q`` head when due),
    a pull request (request window, descriptor reserve) and push data (data

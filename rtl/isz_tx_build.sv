@@ -210,7 +210,7 @@ module isz_tx_build #(
     ack_header.ack_base = ctx.rwin.ack_base;
     ack_header.req_base = ctx.rwin.req_base;
     ack_header.echo_t1 = ctx.rcv.echo_t1;
-    ack_header.residence = now_low - ctx.rcv.echo_rx_time;
+    ack_header.residence = ctx.rcv.echo_rx_time;
     ack_header.retry_psn = ctx.rcv.retry_valid ? ctx.rcv.retry_psn : '0;
     ack_header.req_bitmap = ctx.rwin.req_bitmap;
 

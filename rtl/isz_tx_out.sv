@@ -3,7 +3,7 @@
 module isz_tx_out (
     input  logic                          clk,
     input  logic                          rst_n,
-    // The release buffer works on the low 32 bits of now
+    // The release buffer and the residence stamp work on the low 32 bits of now
     // verilator lint_off UNUSEDSIGNAL
     input  isz_pkg::time_t                now,
     // verilator lint_on UNUSEDSIGNAL
@@ -152,16 +152,45 @@ module isz_tx_out (
     end
   end
 
+  // Hold ACK-class events after a stalled cycle, so an ACK is built only a few cycles before it
+  // goes on the stream. The stall is registered to keep tx_tready off the event path.
+  logic stream_stalled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stream_stalled <= 1'b0;
+    else stream_stalled <= tx_tvalid && !tx_tready;
+  end
+
   // Count the stream's spare as gone from the direct queue
   logic spare_valid;
 
   assign direct_used = COUNT_W'(direct_level) - COUNT_W'(spare_valid) + direct_promised;
   assign release_used = COUNT_W'(release_level) + release_promised;
-  assign can_reserve_ack = direct_used + COUNT_W'(2) <= COUNT_W'(DIRECT_DEPTH);
+  assign can_reserve_ack = direct_used + COUNT_W'(2) <= COUNT_W'(DIRECT_DEPTH) && !stream_stalled;
   assign arm_used = COUNT_W'(arm_level) + arm_promised;
   assign can_reserve_data = direct_used + COUNT_W'(1) <= COUNT_W'(DIRECT_DEPTH) &&
                             release_used + COUNT_W'(1) <= COUNT_W'(RELEASE_DEPTH) &&
                             arm_used + COUNT_W'(1) <= COUNT_W'(ARM_DEPTH);
+
+  // Stamp the residence of a BACK or EACK header as it is loaded. The build stage leaves the
+  // echoed receive time in the residence field.
+  logic     direct_first;
+  hdr_ack_t direct_ack;
+  tx_beat_t direct_stamped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) direct_first <= 1'b1;
+    else if (direct_pop) direct_first <= direct_head.last;
+  end
+
+  always_comb begin
+    direct_ack     = hdr_ack_t'(direct_head.data);
+    direct_stamped = direct_head;
+    if (direct_first && (direct_ack.ptype == PT_BACK || direct_ack.ptype == PT_EACK)) begin
+      direct_ack.residence = now[T1_W-1:0] - direct_ack.residence;
+      direct_stamped.data  = beat_t'(direct_ack);
+    end
+  end
 
   // Pick due paced headers first, never inside a two-beat packet
   logic     in_packet;
@@ -193,7 +222,7 @@ module isz_tx_out (
   assign out_load = !tx_tvalid || tx_tready;
   assign out_beat = release_pop ?
       '{data: release_head.data, last: 1'b1, user: release_head.user}
-      : direct_head;
+      : direct_stamped;
   assign direct_pop = out_load && (spare_valid || direct_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -251,6 +280,60 @@ module isz_tx_out (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) release_pop |-> t1_before_eq(
       release_head.due, now[T1_W-1:0]
   ));
+
+  // Time each ACK-class header from its build, a cycle before its push, to its load in counted
+  // cycles, leaving out stalls and paced headers. Beats leave the direct queue in order, so a
+  // ring of stamps follows it.
+  localparam int BOUND_CYCLES = 7;
+
+  logic     [            31:0] counted;
+  logic     [            31:0] counted_last;
+  logic     [            31:0] push_stamp   [DIRECT_SPACE];
+  logic     [DIRECT_SPACE-1:0] push_ack;
+  int                          push_index;
+  int                          pop_index;
+  logic                        push_first;
+  // Only the type of a pushed header is read
+  // verilator lint_off UNUSEDSIGNAL
+  hdr_ack_t                    push_header;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                        pop_late;
+
+  assign push_header = hdr_ack_t'(direct_beat.data);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted      <= '0;
+      counted_last <= '0;
+      push_index   <= 0;
+      pop_index    <= 0;
+      push_first   <= 1'b1;
+    end else begin
+      if (!(tx_tvalid && !tx_tready) && !release_pop) counted <= counted + 1'b1;
+      counted_last <= counted;
+      if (direct_valid) begin
+        push_stamp[push_index] <= counted_last;
+        push_ack[push_index] <= push_first && push_header.ptype inside {PT_NACK, PT_NACK_QUERY,
+                                                                        PT_BACK, PT_EACK};
+        push_index <= (push_index + 1) % DIRECT_SPACE;
+        push_first <= direct_beat.last;
+      end
+      if (direct_pop) pop_index <= (pop_index + 1) % DIRECT_SPACE;
+    end
+  end
+
+  assign pop_late = push_ack[pop_index] && counted - push_stamp[pop_index] > BOUND_CYCLES;
+
+  a_ack_offered_soon :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) direct_pop |-> !pop_late);
+
+  a_ack_not_after_stall :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      reserve_valid && reserve_ack |-> !stream_stalled);
+
+  a_first_beat_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !spare_valid |-> direct_first == !in_packet);
 
   a_spare_is_direct :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
