@@ -617,7 +617,7 @@ unknown or whose beat count does not match its type.
      - [151:120]
      - 32
      - Send time, low 32 bits of ``now_ns`` when this copy was sent, or its
-       pacing time for a paced packet
+       pacing time for a paced packet and for a packet that waited for one
    * - ``length``
      - [119:104]
      - 16
@@ -836,8 +836,10 @@ packet after it becomes paced may leave at once. Every later one has a pacing
 time of one interval after the connection's previous paced data packet went on
 the transmit stream, which is the first cycle in which that packet's header was
 offered on ``tx_tdata``. The interval is the one in force when the previous
-packet was sent. A packet that leaves late moves the next pacing time with it,
-so two paced packets of a connection are never less than an interval apart.
+packet was sent. A result that clears paced does not bring the next data
+packet before the pacing time that the previous paced packet set. A packet
+that leaves late moves the next pacing time with it, so two paced packets of a
+connection are never less than an interval apart.
 
 Pacing times are kept to the nanosecond. The calendar's 32 ns slots only set
 when the block looks at the connection again, and the header then waits in the

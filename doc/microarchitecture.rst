@@ -405,7 +405,8 @@ Transmit event (``isz_tx_sched``)
    window and cwnd). Pull data and push data need the data window and
    cwnd, a pull request needs only the request window, so a full request
    window never stalls data. A sent packet gets a descriptor appended to
-   the send-order list, its T1 is the low 32 bits of ``now``, and the
+   the send-order list, its T1 is the low 32 bits of ``now`` (or its
+   pacing time when the header goes through the release buffer), and the
    retransmit timer is armed if the list was empty. A data event that
    sends nothing while the ``rnr_q`` head is not yet due arms ``TK_RNR``
    for its due time, because the NACK arms that timer only for an empty
@@ -417,6 +418,17 @@ Transmit event (``isz_tx_sched``)
    (re-queue, or to the calendar when paced), nothing to send (drop),
    window or cwnd blocked (set ``tx_blocked`` and drop) and pool blocked
    (pool-wait list of the class).
+
+   A data event with something to send waits in the calendar while the
+   connection's pacing time is more than 64 ns ahead, whether or not its
+   latest rate result is paced, and while the connection's previous header
+   is still in the release buffer. The rate table keeps the next pacing
+   time, which the release buffer writes as a header goes on the stream
+   (the time it was offered plus its interval), and a mark set from the
+   build of a header to its departure. A connection therefore has one
+   header in the release buffer at a time, and its T1 is exact when it is
+   built. A packet built while a pacing time is pending goes through the
+   release buffer even when the connection is no longer paced.
 
    Each class keeps a membership state for every connection in a RAM
    (``isz_tx_member``). A wake queues a connection that is NONE and sets the
@@ -446,12 +458,14 @@ Transmit event (``isz_tx_sched``)
    is never held up by one whose connection a walk holds.
 
 Paced header release (``isz_tx_release``)
-   A built header of a paced packet waits in one of 16 entries until its
+   A built header of a paced packet, or of any data packet built while a
+   pacing time is pending, waits in one of 16 entries until its
    pacing time has passed and, when the connection sent a paced header
    before, until one interval after that header went on the stream. An
    entry enters behind the youngest entry of its connection, so one
    connection's headers leave in order. An entry with no older entry of its
-   connection takes the connection's last departure from the rate table.
+   connection takes the connection's last departure from the rate table,
+   unless that departure was of an earlier generation of the connection.
    Every cycle the oldest entry whose times fall within the next 12 ns is
    moved to a 2-entry output queue, and the head of that queue goes on the
    stream once both times are checked against ``now`` again. A header held

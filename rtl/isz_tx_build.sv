@@ -48,9 +48,8 @@ module isz_tx_build #(
     output logic                   [                     1:0] settle_direct,
     output logic                                              settle_release,
     output logic                                              settle_arm,
-    output logic                                              pace_write_valid,
-    output isz_pkg::conn_t                                    pace_write_conn,
-    output isz_tx_pkg::pace_next_t                            pace_write,
+    output logic                                              enter_valid,
+    output isz_pkg::conn_t                                    enter_conn,
     output logic                                              rel_valid,
     output isz_pkg::conn_t                                    rel_conn,
     output isz_pkg::seg_mask_t                                rel_mask,
@@ -308,11 +307,11 @@ module isz_tx_build #(
     end
   end
 
-  // Stamp a paced packet with its pacing time, which can be up to the pacing
+  // Stamp a held packet with its pacing time, which can be up to the pacing
   // lead ahead of now, so its T1 follows the departures and not the decisions
   t1_t send_t1;
 
-  assign send_t1 = plan.paced ? plan.release_time : now_low;
+  assign send_t1 = plan.held ? plan.release_time : now_low;
 
   // New descriptor of a first send, an RNR retry or a resync
   always_comb begin
@@ -376,7 +375,7 @@ module isz_tx_build #(
     d.snd          = ctx.snd;
     d.txn          = ctx.txn;
     d.rcv          = ctx.rcv;
-    d.paced        = plan.paced;
+    d.paced        = plan.held;
     d.release_time = plan.release_time;
     d.interval     = plan.interval;
     d.deadline_low = {1'b0, now_low} + (T1_W + 1)'(params.rto_min_ns);
@@ -565,6 +564,7 @@ module isz_tx_build #(
   logic    w_ack;
   logic [TAG_W-1:0] w_tag;
   conn_t   w_conn;
+  gen_t    w_gen;
   // The write flags and counters are taken from d at the take, so their copies in w are not read
   // verilator lint_off UNUSEDSIGNAL
   commit_t w;
@@ -614,6 +614,7 @@ module isz_tx_build #(
       w_ack  <= req.ack;
       w_tag  <= req.tag;
       w_conn <= req.conn;
+      w_gen  <= ctx.ctl.gen;
       w      <= d;
     end
   end
@@ -701,6 +702,7 @@ module isz_tx_build #(
   assign paced_beat.user = w.user;
   assign paced_beat.due = w.release_time;
   assign paced_beat.conn = w_conn;
+  assign paced_beat.gen = w_gen;
   assign paced_beat.interval = w.interval;
 
   // Return unused reservations with the release
@@ -710,11 +712,9 @@ module isz_tx_build #(
   assign settle_release = !w_ack && !(w.send && w.paced);
   assign settle_arm = !w_ack && !w.arm;
 
-  // Store the next pacing time
-  assign pace_write_valid = build_take && !req.ack && d.send && plan.paced;
-  assign pace_write_conn = req.conn;
-  assign pace_write.gen = ctx.ctl.gen;
-  assign pace_write.due = d.due;
+  // Mark the connection until its header leaves the release buffer
+  assign enter_valid = build_take && !req.ack && d.send && d.paced;
+  assign enter_conn = req.conn;
 
   // Release and finish
   assign finish_valid = committed;

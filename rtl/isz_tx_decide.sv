@@ -36,6 +36,7 @@ module isz_tx_decide #(
     output isz_pkg::conn_t                               rate_read_conn,
     input  isz_tx_pkg::rate_t                            rate_read,
     input  isz_tx_pkg::pace_next_t                       pace_read,
+    input  logic                                         pace_waiting,
     input  logic                                         res_valid,
     input  isz_tx_pkg::rate_result_t                     res,
     output logic                                         mark_valid,
@@ -367,6 +368,8 @@ module isz_tx_decide #(
   logic                  pull_req_ok;
   logic                  push_ok;
   logic                  data_waiting;
+  logic                  sendable;
+  logic                  pace_hold;
 
   assign active = plan_ctx.ctl.state == CONN_ACTIVE;
   assign rate_current = plan_rate.valid && plan_rate.gen == plan_ctx.ctl.gen;
@@ -393,6 +396,13 @@ module isz_tx_decide #(
   assign pull_data_ok = plan_ctx.txn.pull_data_q.valid && data_open && cwnd_open;
   assign pull_req_ok = plan_ctx.txn.pull_q.valid && request_open && reserve_open;
   assign push_ok = plan_ctx.txn.push_q.valid && data_open && cwnd_open;
+  assign sendable = plan_ctx.snd.retx.valid ||
+                    (plan_ctx.snd.probe_pending && plan_ctx.snd.send_order.valid) || pull_data_ok ||
+                    plan_ctx.txn.rnr_q.valid || pull_req_ok || push_ok;
+
+  // Hold data until the pacing time, also after a result that cleared paced. While the last
+  // paced header waits in the release buffer, the next pacing time is not known yet.
+  assign pace_hold = pace_waiting || (pace_current && pace_ahead > t1_t'(PACE_LEAD_NS));
 
   always_comb begin
     plan              = '0;
@@ -400,8 +410,9 @@ module isz_tx_decide #(
     plan.data_path    = DATA_NONE;
     plan.candidate    = CAND_NONE;
     plan.paced        = rate_current && plan_rate.paced;
+    plan.held         = plan.paced || pace_current;
     plan.release_time = pace_current ? plan_pace.due : now_low;
-    plan.interval     = plan_rate.interval;
+    plan.interval     = plan.paced ? plan_rate.interval : '0;
 
     if (plan_ack) begin
       // ACK class: owed NACKs, the NACK list, the ACK, then the query
@@ -419,7 +430,7 @@ module isz_tx_decide #(
       plan.reserve_blocked = plan_ctx.txn.pull_q.valid && request_open && !reserve_open;
 
       // Data class: retransmit, pull data, then the send queues
-      if (plan.paced && pace_current && pace_ahead > t1_t'(PACE_LEAD_NS)) begin
+      if (sendable && pace_hold) begin
         plan.data_path = DATA_PACED;
       end else if (plan_ctx.snd.retx.valid) begin
         plan.data_path = DATA_RETX;

@@ -31,6 +31,7 @@ module isz_tx_out (
     output logic                  [ 63:0] tx_tuser,
     output logic                          depart_valid,
     output isz_pkg::conn_t                depart_conn,
+    output isz_pkg::gen_t                 depart_gen,
     output isz_pkg::t1_t                  depart_earliest,
     output isz_pkg::conn_t                gap_conn,
     input  isz_tx_pkg::depart_t           gap
@@ -98,6 +99,7 @@ module isz_tx_out (
       .head           (release_head),
       .depart_valid   (depart_valid),
       .depart_conn    (depart_conn),
+      .depart_gen     (depart_gen),
       .depart_earliest(depart_earliest),
       .gap_conn       (gap_conn),
       .gap            (gap)

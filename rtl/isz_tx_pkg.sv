@@ -41,7 +41,7 @@ package isz_tx_pkg;
     pace_t interval;
   } rate_t;
 
-  // Next pacing time, written only by transmit events
+  // Next pacing time, written as a header goes on the stream
   typedef struct packed {
     gen_t gen;
     t1_t  due;
@@ -103,6 +103,7 @@ package isz_tx_pkg;
     logic       cwnd_blocked;
     logic       reserve_blocked;
     logic       paced;
+    logic       held;
     t1_t        release_time;
     pace_t      interval;
   } plan_t;
@@ -125,6 +126,7 @@ package isz_tx_pkg;
 
   // Paced header waiting for its time
   typedef struct packed {
+    gen_t        gen;
     beat_t       data;
     logic [63:0] user;
     t1_t         due;
@@ -134,6 +136,7 @@ package isz_tx_pkg;
 
   // Earliest time of a connection's next paced header, set as one leaves
   typedef struct packed {
+    gen_t gen;
     logic valid;
     t1_t  earliest;
   } depart_t;

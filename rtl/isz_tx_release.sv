@@ -13,6 +13,7 @@ module isz_tx_release (
     output isz_tx_pkg::tx_paced_t                   head,
     output logic                                    depart_valid,
     output isz_pkg::conn_t                          depart_conn,
+    output isz_pkg::gen_t                           depart_gen,
     output isz_pkg::t1_t                            depart_earliest,
     output isz_pkg::conn_t                          gap_conn,
     input  isz_tx_pkg::depart_t                     gap
@@ -100,6 +101,7 @@ module isz_tx_release (
     if (head_pop) begin
       depart_slot     <= head_slot;
       depart_conn     <= ram_rdata.conn;
+      depart_gen      <= ram_rdata.gen;
       depart_interval <= ram_rdata.interval;
     end
   end
@@ -149,7 +151,9 @@ module isz_tx_release (
   wait_t   lookup_due;
   slots_t  lookup_hold;
   logic    gap_bypass;
+  gen_t    gap_bypass_gen;
   t1_t     gap_bypass_earliest;
+  gen_t    lookup_gen;
   depart_t gap_now;
   // Only the bits of gap_ahead past PACE_AHEAD_W are read
   // verilator lint_off UNUSEDSIGNAL
@@ -173,16 +177,21 @@ module isz_tx_release (
     lookup_slot         <= insert_slot;
     lookup_passed       <= insert_passed;
     lookup_due          <= paced_beat.due[WAIT_W-1:0];
+    lookup_gen          <= paced_beat.gen;
+    gap_bypass_gen      <= depart_gen;
     gap_bypass_earliest <= depart_earliest;
   end
 
   assign gap_conn   = paced_beat.conn;
-  assign gap_now    = gap_bypass ? depart_t'{valid: 1'b1, earliest: gap_bypass_earliest} : gap;
+  assign gap_now    = gap_bypass ?
+      depart_t'{gen: gap_bypass_gen, valid: 1'b1, earliest: gap_bypass_earliest} : gap;
   assign gap_ahead  = gap_now.earliest - now_low;
 
   // A time further ahead than PACE_AHEAD_W bits is left over from long ago and is ignored.
-  // A time in the past fails the same test and is ignored as well.
-  assign lookup_set  = lookup_valid && gap_now.valid && gap_ahead[T1_W-1:PACE_AHEAD_W] == '0;
+  // A time in the past fails the same test and is ignored as well, and so does the departure
+  // of an earlier generation of the connection.
+  assign lookup_set  = lookup_valid && gap_now.valid && gap_now.gen == lookup_gen &&
+                       gap_ahead[T1_W-1:PACE_AHEAD_W] == '0;
   assign lookup_gap  = gap_now.earliest[WAIT_W-1:0];
   assign lookup_wait = lookup_passed ? lookup_gap : wait_later(lookup_due, lookup_gap);
   assign lookup_hold = lookup_valid ? slots_t'(1) << lookup_slot : '0;

@@ -263,13 +263,14 @@ module isz_tx_sched #(
   conn_t      rate_read_conn;
   rate_t      rate_read;
   pace_next_t pace_read;
-  logic       pace_write_valid;
-  conn_t      pace_write_conn;
-  pace_next_t pace_write;
+  logic       pace_waiting;
+  logic       enter_valid;
+  conn_t      enter_conn;
   logic       mark_valid;
   conn_t      mark_conn;
   logic       depart_valid;
   conn_t      depart_conn;
+  gen_t       depart_gen;
   t1_t        depart_earliest;
   conn_t      gap_conn;
   depart_t    gap;
@@ -277,28 +278,29 @@ module isz_tx_sched #(
   isz_tx_rate_table #(
       .CFG(CFG)
   ) u_rate_table (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rate_init_done  (rate_init_done),
-      .res_valid       (res_valid && init_done),
-      .res             (result),
-      .read_valid      (rate_read_valid),
-      .read_conn       (rate_read_conn),
-      .read_rate       (rate_read),
-      .read_pace       (pace_read),
-      .pace_write_valid(pace_write_valid),
-      .pace_write_conn (pace_write_conn),
-      .pace_write      (pace_write),
-      .mark_valid      (mark_valid),
-      .mark_conn       (mark_conn),
-      .depart_valid    (depart_valid),
-      .depart_conn     (depart_conn),
-      .depart_earliest (depart_earliest),
-      .gap_conn        (gap_conn),
-      .gap             (gap),
-      .wake_valid      (rate_wake_valid),
-      .wake_ready      (data_wake_ready),
-      .wake_conn       (rate_wake_conn)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rate_init_done (rate_init_done),
+      .res_valid      (res_valid && init_done),
+      .res            (result),
+      .read_valid     (rate_read_valid),
+      .read_conn      (rate_read_conn),
+      .read_rate      (rate_read),
+      .read_pace      (pace_read),
+      .read_waiting   (pace_waiting),
+      .enter_valid    (enter_valid),
+      .enter_conn     (enter_conn),
+      .mark_valid     (mark_valid),
+      .mark_conn      (mark_conn),
+      .depart_valid   (depart_valid),
+      .depart_conn    (depart_conn),
+      .depart_gen     (depart_gen),
+      .depart_earliest(depart_earliest),
+      .gap_conn       (gap_conn),
+      .gap            (gap),
+      .wake_valid     (rate_wake_valid),
+      .wake_ready     (data_wake_ready),
+      .wake_conn      (rate_wake_conn)
   );
 
   // Event choice and pool reads
@@ -354,6 +356,7 @@ module isz_tx_sched #(
       .rate_read_conn  (rate_read_conn),
       .rate_read       (rate_read),
       .pace_read       (pace_read),
+      .pace_waiting    (pace_waiting),
       .res_valid       (res_valid && init_done),
       .res             (result),
       .mark_valid      (mark_valid),
@@ -447,9 +450,8 @@ module isz_tx_sched #(
       .settle_direct    (settle_direct),
       .settle_release   (settle_release),
       .settle_arm       (settle_arm),
-      .pace_write_valid (pace_write_valid),
-      .pace_write_conn  (pace_write_conn),
-      .pace_write       (pace_write),
+      .enter_valid      (enter_valid),
+      .enter_conn       (enter_conn),
       .rel_valid        (rel_valid),
       .rel_conn         (rel_conn),
       .rel_mask         (rel_mask),
@@ -525,6 +527,7 @@ module isz_tx_sched #(
       .tx_tuser        (tx_tuser),
       .depart_valid    (depart_valid),
       .depart_conn     (depart_conn),
+      .depart_gen      (depart_gen),
       .depart_earliest (depart_earliest),
       .gap_conn        (gap_conn),
       .gap             (gap)

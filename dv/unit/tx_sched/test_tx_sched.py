@@ -1458,9 +1458,12 @@ async def reset_in_traffic(dut):
     await bench.run(1500)
     log(f"reset after {len(bench.packets)} packets")
 
-    # Reset with a wake already waiting in the first cycle after it
+    # Reset with a wake already waiting in the first cycle after it. The grant, result and pool
+    # responses of the cycle before are dropped, because the reset cancels what they answer.
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
+    for name in ("gnt_valid", "res_valid", "desc_rsp_valid", "itt_rsp_valid", "ttt_rsp_valid"):
+        getattr(dut, name).value = 0
     bench.reset_state(DESC_ENTRIES)
     for conn in (7, 21, 33):
         ctx = bench.active_ctx(conn)
