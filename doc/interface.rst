@@ -845,8 +845,10 @@ Pacing times are kept to the nanosecond. The calendar's 32 ns slots only set
 when the block looks at the connection again, and the header then waits in the
 block until its pacing time, so slot rounding never makes a packet early. An
 interval longer than the calendar's horizon of 1,024 slots (32.768 µs) is kept
-in full, up to the 24-bit limit of about 16.8 ms. The connection waits in the
-farthest slot and is checked again until its time comes.
+in full, up to the 24-bit limit of about 16.8 ms. A connection whose pacing
+time is more than 24.576 µs ahead waits outside the calendar. It is looked at
+again every 16.384 µs until its time comes within the horizon, and at once
+when a request, an ACK or loss recovery gives it work.
 
 Receiving
 ~~~~~~~~~

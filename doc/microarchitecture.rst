@@ -430,6 +430,14 @@ Transmit event (``isz_tx_sched``)
    built. A packet built while a pacing time is pending goes through the
    release buffer even when the connection is no longer paced.
 
+   A connection whose next pacing time lies more than three quarters of the
+   calendar's horizon ahead is not put in the calendar, where no wake can
+   reach it. It is dropped and marked far in the rate table instead, so any
+   wake gives it an event at once. On a tick of the calendar every half
+   horizon, the rate table sweeps the far marks, eight a cycle, and wakes
+   each marked connection through its wake queue. A connection that is
+   still far is marked again.
+
    Each class keeps a membership state for every connection in a RAM
    (``isz_tx_member``). A wake queues a connection that is NONE and sets the
    re-wake flag of one in service. A pool-blocked connection is PARKED on a

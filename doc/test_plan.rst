@@ -43,7 +43,7 @@ A point is named after the case it records. The bound signals are ports of
 the units where one carries the case, and internal signals otherwise (the
 decision stage of ``isz_rx_proc``, the walk decision of ``isz_loss``, the
 victim choice of ``isz_ctx_slice``, the pool-wait lists of ``isz_tx_lists``
-and the horizon check of ``isz_tx_calendar``).
+and the far marks of ``isz_tx_rate_table``).
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -114,8 +114,9 @@ and the horizon check of ``isz_tx_calendar``).
      - A dirty victim line is written back to the banks
      - ``test_hazard.py::test_cache_thrash_no_probe``
    * - ``cover_calendar_horizon``
-     - A connection is placed in the calendar with a pacing time past its
-       horizon of 1,024 slots (pacing intervals past 32.768 µs)
+     - A connection is marked far, because its pacing time lies more than
+       three quarters of the calendar's horizon ahead (pacing intervals past
+       24.576 µs)
      - ``test_review.py::test_paced_ack_delay``
    * - ``cover_wheel_cascade``
      - A timer moves from a level-1 slot of the timer wheel to level 0

@@ -50,6 +50,8 @@ module isz_tx_build #(
     output logic                                              settle_arm,
     output logic                                              enter_valid,
     output isz_pkg::conn_t                                    enter_conn,
+    output logic                                              far_valid,
+    output isz_pkg::conn_t                                    far_conn,
     output logic                                              rel_valid,
     output isz_pkg::conn_t                                    rel_conn,
     output isz_pkg::seg_mask_t                                rel_mask,
@@ -192,6 +194,7 @@ module isz_tx_build #(
   hdr_data_t nack;
   hdr_ack_t  ack_header;
   logic      ack_more;
+  logic      far_wait;
 
   always_comb begin
     nack = '0;
@@ -381,6 +384,7 @@ module isz_tx_build #(
     d.deadline_low = {1'b0, now_low} + (T1_W + 1)'(params.rto_min_ns);
     d.now_high     = now[TIME_W-1:T1_W];
     ack_more       = 1'b0;
+    far_wait       = 1'b0;
 
     if (req.ack) begin
       // Send one ACK-class packet and clear what it covers
@@ -535,16 +539,20 @@ module isz_tx_build #(
 
       // Pick the outcome. A connection blocked on a window and on the pool is
       // dropped with tx_blocked set, because a parked connection ignores the
-      // wake of the ACK that reopens the window.
+      // wake of the ACK that reopens the window. A connection whose pacing time
+      // is too far for the calendar is dropped and marked far, so any wake
+      // reaches it.
       if (d.send) begin
-        d.outcome = plan.paced ? FIN_CALENDAR : FIN_REQUEUE;
+        d.outcome = !plan.paced ? FIN_REQUEUE : plan.distant ? FIN_DROP : FIN_CALENDAR;
         d.due     = plan.release_time + t1_t'(plan.interval);
+        far_wait  = plan.paced && plan.distant;
       end else if (rnr_discard || plan.data_path == DATA_PROBE) begin
         // Look again after a probe that sent nothing, because other data may wait
         d.outcome = FIN_REQUEUE;
       end else if (plan.data_path == DATA_PACED) begin
-        d.outcome = FIN_CALENDAR;
+        d.outcome = plan.distant ? FIN_DROP : FIN_CALENDAR;
         d.due     = plan.release_time;
+        far_wait  = plan.distant;
       end else if (plan.window_blocked || plan.cwnd_blocked || rnr_waiting) begin
         d.outcome        = FIN_DROP;
         d.snd.tx_blocked = plan.window_blocked || plan.cwnd_blocked || ctx.snd.tx_blocked;
@@ -715,6 +723,10 @@ module isz_tx_build #(
   // Mark the connection until its header leaves the release buffer
   assign enter_valid = build_take && !req.ack && d.send && d.paced;
   assign enter_conn = req.conn;
+
+  // Mark a connection that waits too far ahead for the calendar
+  assign far_valid = build_take && !req.ack && far_wait;
+  assign far_conn = req.conn;
 
   // Release and finish
   assign finish_valid = committed;

@@ -24,7 +24,8 @@ module isz_tx_calendar #(
     output isz_pkg::conn_t link_data,
     output logic           splice_valid,
     output isz_pkg::conn_t splice_head,
-    output isz_pkg::conn_t splice_tail
+    output isz_pkg::conn_t splice_tail,
+    output logic           far_tick
 );
 
   import isz_pkg::*;
@@ -106,6 +107,9 @@ module isz_tx_calendar #(
       endcase
     end
   end
+
+  // Tick every half horizon for the far list
+  assign far_tick = s0_splice && cursor_slot[SLOT_W-2:0] == '0;
 
   // Pick the slot of an insert, clamped to the horizon
   t1_t   ahead;

@@ -74,6 +74,10 @@ module isz_tx_decide #(
   localparam int CWND_FRAC_W = isz_rue_pkg::CWND_FRAC_W;
   localparam int CWND_INT_W = CWND_W - CWND_FRAC_W;
 
+  // Leave a connection out of the calendar while its pacing time is further ahead than this. Far
+  // connections are woken every half horizon, so each one reaches the calendar in time.
+  localparam int FAR_NS = CFG.cal_slots * CFG.cal_slot_ns * 3 / 4;
+
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [TAG_W-1:0] index_t;
 
@@ -413,6 +417,8 @@ module isz_tx_decide #(
     plan.held         = plan.paced || pace_current;
     plan.release_time = pace_current ? plan_pace.due : now_low;
     plan.interval     = plan.paced ? plan_rate.interval : '0;
+    plan.distant      = pace_hold ? !pace_waiting && pace_current && pace_ahead > t1_t'(FAR_NS) :
+                                    plan.interval > pace_t'(FAR_NS);
 
     if (plan_ack) begin
       // ACK class: owed NACKs, the NACK list, the ACK, then the query

@@ -104,6 +104,7 @@ package isz_tx_pkg;
     logic       reserve_blocked;
     logic       paced;
     logic       held;
+    logic       distant;
     t1_t        release_time;
     pace_t      interval;
   } plan_t;

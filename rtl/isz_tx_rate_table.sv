@@ -26,6 +26,9 @@ module isz_tx_rate_table #(
     input  isz_pkg::t1_t             depart_earliest,
     input  isz_pkg::conn_t           gap_conn,
     output isz_tx_pkg::depart_t      gap,
+    input  logic                     far_valid,
+    input  isz_pkg::conn_t           far_conn,
+    input  logic                     far_tick,
     output logic                     wake_valid,
     input  logic                     wake_ready,
     output isz_pkg::conn_t           wake_conn
@@ -142,6 +145,50 @@ module isz_tx_rate_table #(
   // tx_blocked and wakes it through the receive path.
   assign wake_push = res_blocked && wake_room;
 
+  // Wake the connections marked far on every tick, one a cycle, looking at eight marks a cycle
+  localparam int CHUNK = 8;
+  localparam int CHUNK_W = $clog2(CHUNK);
+  localparam int CHUNKS = CONNS / CHUNK;
+  localparam int CHUNKS_W = $clog2(CHUNKS);
+
+  logic  [   CONNS-1:0] far;
+  logic                 sweep_active;
+  logic  [CHUNKS_W-1:0] sweep_chunk;
+  logic  [   CHUNK-1:0] chunk_marks;
+  logic  [ CHUNK_W-1:0] chunk_first;
+  logic                 chunk_any;
+  logic                 far_push;
+  conn_t                far_wake_conn;
+
+  assign chunk_marks = far[sweep_chunk*CHUNK+:CHUNK];
+  assign chunk_any   = chunk_marks != '0;
+
+  always_comb begin
+    chunk_first = '0;
+    for (int k = CHUNK - 1; k >= 0; k--) if (chunk_marks[k]) chunk_first = CHUNK_W'(k);
+  end
+
+  assign far_push      = sweep_active && chunk_any && wake_room && !wake_push;
+  assign far_wake_conn = conn_t'({sweep_chunk, chunk_first});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far          <= '0;
+      sweep_active <= 1'b0;
+      sweep_chunk  <= '0;
+    end else begin
+      if (far_push) far[far_wake_conn[ADDR_W-1:0]] <= 1'b0;
+      if (far_valid) far[far_conn[ADDR_W-1:0]] <= 1'b1;
+      if (far_tick) begin
+        sweep_active <= 1'b1;
+        sweep_chunk  <= '0;
+      end else if (sweep_active && !chunk_any) begin
+        sweep_chunk <= sweep_chunk + 1'b1;
+        if (sweep_chunk == CHUNKS_W'(CHUNKS - 1)) sweep_active <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blocked <= '0;
@@ -157,9 +204,9 @@ module isz_tx_rate_table #(
   ) u_wake (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(wake_push),
+      .s_valid(wake_push || far_push),
       .s_ready(wake_room),
-      .s_data (res.conn),
+      .s_data (wake_push ? res.conn : far_wake_conn),
       .m_valid(wake_valid),
       .m_ready(wake_ready),
       .m_data (wake_conn),

@@ -198,6 +198,7 @@ module isz_tx_sched #(
   logic                  splice_valid;
   conn_t                 splice_head;
   conn_t                 splice_tail;
+  logic                  far_tick;
 
   assign tx_init_done = lists_init_done && cal_init_done && rate_init_done;
 
@@ -256,7 +257,8 @@ module isz_tx_sched #(
       .link_data    (cal_link_data),
       .splice_valid (splice_valid),
       .splice_head  (splice_head),
-      .splice_tail  (splice_tail)
+      .splice_tail  (splice_tail),
+      .far_tick     (far_tick)
   );
 
   logic       rate_read_valid;
@@ -266,6 +268,8 @@ module isz_tx_sched #(
   logic       pace_waiting;
   logic       enter_valid;
   conn_t      enter_conn;
+  logic       far_valid;
+  conn_t      far_conn;
   logic       mark_valid;
   conn_t      mark_conn;
   logic       depart_valid;
@@ -298,6 +302,9 @@ module isz_tx_sched #(
       .depart_earliest(depart_earliest),
       .gap_conn       (gap_conn),
       .gap            (gap),
+      .far_valid      (far_valid),
+      .far_conn       (far_conn),
+      .far_tick       (far_tick),
       .wake_valid     (rate_wake_valid),
       .wake_ready     (data_wake_ready),
       .wake_conn      (rate_wake_conn)
@@ -452,6 +459,8 @@ module isz_tx_sched #(
       .settle_arm       (settle_arm),
       .enter_valid      (enter_valid),
       .enter_conn       (enter_conn),
+      .far_valid        (far_valid),
+      .far_conn         (far_conn),
       .rel_valid        (rel_valid),
       .rel_conn         (rel_conn),
       .rel_mask         (rel_mask),

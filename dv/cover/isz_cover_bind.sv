@@ -70,10 +70,10 @@ bind isz_tx_lists isz_cover_sched u_cover (
     .pool_wait_pop   (pool_data_pop || pool_req_pop)
 );
 
-bind isz_tx_calendar isz_cover_calendar u_cover (
+bind isz_tx_rate_table isz_cover_calendar u_cover_far (
     .clk       (clk),
     .rst_n     (rst_n),
-    .insert_far(insert_valid && insert_ready && !ahead[isz_pkg::T1_W-1] && ahead > HORIZON)
+    .insert_far(far_valid)
 );
 
 bind isz_timer_wheel_cascade isz_cover_cascade u_cover (
