@@ -618,7 +618,7 @@ unknown or whose beat count does not match its type.
      - [151:120]
      - 32
      - Send time, low 32 bits of ``now_ns`` when this copy was sent, or its
-       pacing time for a paced packet
+       pacing time for a paced packet and for a packet that waited for one
    * - ``length``
      - [119:104]
      - 16
@@ -838,15 +838,19 @@ packet after it becomes paced may leave at once. Every later one has a pacing
 time of one interval after the connection's previous paced data packet went on
 the transmit stream, which is the first cycle in which that packet's header was
 offered on ``tx_tdata``. The interval is the one in force when the previous
-packet was sent. A packet that leaves late moves the next pacing time with it,
-so two paced packets of a connection are never less than an interval apart.
+packet was sent. A result that clears paced does not bring the next data
+packet before the pacing time that the previous paced packet set. A packet
+that leaves late moves the next pacing time with it, so two paced packets of a
+connection are never less than an interval apart.
 
 Pacing times are kept to the nanosecond. The calendar's 32 ns slots only set
 when the block looks at the connection again, and the header then waits in the
 block until its pacing time, so slot rounding never makes a packet early. An
 interval longer than the calendar's horizon of 1,024 slots (32.768 µs) is kept
-in full, up to the 24-bit limit of about 16.8 ms. The connection waits in the
-farthest slot and is checked again until its time comes.
+in full, up to the 24-bit limit of about 16.8 ms. A connection whose pacing
+time is more than 24.576 µs ahead waits outside the calendar. It is looked at
+again every 16.384 µs until its time comes within the horizon, and at once
+when a request, an ACK or loss recovery gives it work.
 
 Receiving
 ~~~~~~~~~

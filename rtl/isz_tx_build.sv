@@ -48,9 +48,10 @@ module isz_tx_build #(
     output logic                   [                     1:0] settle_direct,
     output logic                                              settle_release,
     output logic                                              settle_arm,
-    output logic                                              pace_write_valid,
-    output isz_pkg::conn_t                                    pace_write_conn,
-    output isz_tx_pkg::pace_next_t                            pace_write,
+    output logic                                              enter_valid,
+    output isz_pkg::conn_t                                    enter_conn,
+    output logic                                              far_valid,
+    output isz_pkg::conn_t                                    far_conn,
     output logic                                              rel_valid,
     output isz_pkg::conn_t                                    rel_conn,
     output isz_pkg::seg_mask_t                                rel_mask,
@@ -193,6 +194,7 @@ module isz_tx_build #(
   hdr_data_t nack;
   hdr_ack_t  ack_header;
   logic      ack_more;
+  logic      far_wait;
 
   always_comb begin
     nack = '0;
@@ -308,11 +310,11 @@ module isz_tx_build #(
     end
   end
 
-  // Stamp a paced packet with its pacing time, which can be up to the pacing
+  // Stamp a held packet with its pacing time, which can be up to the pacing
   // lead ahead of now, so its T1 follows the departures and not the decisions
   t1_t send_t1;
 
-  assign send_t1 = plan.paced ? plan.release_time : now_low;
+  assign send_t1 = plan.held ? plan.release_time : now_low;
 
   // New descriptor of a first send, an RNR retry or a resync
   always_comb begin
@@ -376,12 +378,13 @@ module isz_tx_build #(
     d.snd          = ctx.snd;
     d.txn          = ctx.txn;
     d.rcv          = ctx.rcv;
-    d.paced        = plan.paced;
+    d.paced        = plan.held;
     d.release_time = plan.release_time;
     d.interval     = plan.interval;
     d.deadline_low = {1'b0, now_low} + (T1_W + 1)'(params.rto_min_ns);
     d.now_high     = now[TIME_W-1:T1_W];
     ack_more       = 1'b0;
+    far_wait       = 1'b0;
 
     if (req.ack) begin
       // Send one ACK-class packet and clear what it covers
@@ -540,16 +543,20 @@ module isz_tx_build #(
 
       // Pick the outcome. A connection blocked on a window and on the pool is
       // dropped with tx_blocked set, because a parked connection ignores the
-      // wake of the ACK that reopens the window.
+      // wake of the ACK that reopens the window. A connection whose pacing time
+      // is too far for the calendar is dropped and marked far, so any wake
+      // reaches it.
       if (d.send) begin
-        d.outcome = plan.paced ? FIN_CALENDAR : FIN_REQUEUE;
+        d.outcome = !plan.paced ? FIN_REQUEUE : plan.distant ? FIN_DROP : FIN_CALENDAR;
         d.due     = plan.release_time + t1_t'(plan.interval);
+        far_wait  = plan.paced && plan.distant;
       end else if (rnr_discard || plan.data_path == DATA_PROBE) begin
         // Look again after a probe that sent nothing, because other data may wait
         d.outcome = FIN_REQUEUE;
       end else if (plan.data_path == DATA_PACED) begin
-        d.outcome = FIN_CALENDAR;
+        d.outcome = plan.distant ? FIN_DROP : FIN_CALENDAR;
         d.due     = plan.release_time;
+        far_wait  = plan.distant;
       end else if (plan.window_blocked || plan.cwnd_blocked || rnr_waiting) begin
         d.outcome        = FIN_DROP;
         d.snd.tx_blocked = plan.window_blocked || plan.cwnd_blocked || ctx.snd.tx_blocked;
@@ -569,6 +576,7 @@ module isz_tx_build #(
   logic    w_ack;
   logic [TAG_W-1:0] w_tag;
   conn_t   w_conn;
+  gen_t    w_gen;
   // The write flags and counters are taken from d at the take, so their copies in w are not read
   // verilator lint_off UNUSEDSIGNAL
   commit_t w;
@@ -618,6 +626,7 @@ module isz_tx_build #(
       w_ack  <= req.ack;
       w_tag  <= req.tag;
       w_conn <= req.conn;
+      w_gen  <= ctx.ctl.gen;
       w      <= d;
     end
   end
@@ -705,6 +714,7 @@ module isz_tx_build #(
   assign paced_beat.user = w.user;
   assign paced_beat.due = w.release_time;
   assign paced_beat.conn = w_conn;
+  assign paced_beat.gen = w_gen;
   assign paced_beat.interval = w.interval;
 
   // Return unused reservations with the release
@@ -714,11 +724,13 @@ module isz_tx_build #(
   assign settle_release = !w_ack && !(w.send && w.paced);
   assign settle_arm = !w_ack && !w.arm;
 
-  // Store the next pacing time
-  assign pace_write_valid = build_take && !req.ack && d.send && plan.paced;
-  assign pace_write_conn = req.conn;
-  assign pace_write.gen = ctx.ctl.gen;
-  assign pace_write.due = d.due;
+  // Mark the connection until its header leaves the release buffer
+  assign enter_valid = build_take && !req.ack && d.send && d.paced;
+  assign enter_conn = req.conn;
+
+  // Mark a connection that waits too far ahead for the calendar
+  assign far_valid = build_take && !req.ack && far_wait;
+  assign far_conn = req.conn;
 
   // Release and finish
   assign finish_valid = committed;

@@ -41,7 +41,7 @@ package isz_tx_pkg;
     pace_t interval;
   } rate_t;
 
-  // Next pacing time, written only by transmit events
+  // Next pacing time, written as a header goes on the stream
   typedef struct packed {
     gen_t gen;
     t1_t  due;
@@ -104,6 +104,8 @@ package isz_tx_pkg;
     logic       cwnd_blocked;
     logic       reserve_blocked;
     logic       paced;
+    logic       held;
+    logic       distant;
     t1_t        release_time;
     pace_t      interval;
   } plan_t;
@@ -126,6 +128,7 @@ package isz_tx_pkg;
 
   // Paced header waiting for its time
   typedef struct packed {
+    gen_t        gen;
     beat_t       data;
     logic [63:0] user;
     t1_t         due;
@@ -135,6 +138,7 @@ package isz_tx_pkg;
 
   // Earliest time of a connection's next paced header, set as one leaves
   typedef struct packed {
+    gen_t gen;
     logic valid;
     t1_t  earliest;
   } depart_t;
