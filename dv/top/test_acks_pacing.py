@@ -526,23 +526,7 @@ async def test_pacing_window_lifted(dut):
 # Pytest entries, one build of the single instance for this module
 
 # Known issues: these fail on the design as it stands
-KNOWN_ISSUES = {
-    "test_ack_built_at_offer": "three ACKs leave when tx_tready rises, the first an EACK with "
-                               "rcv_base 0, ack_base 0 and a residence of 48 ns though it is "
-                               "offered 813 ns after the echoed push arrived, against one BACK "
-                               "that acknowledges both PSNs",
-    "test_nack_slot_replaced": "both out-of-window NACKs (PSNs 200 and 300) leave when tx_tready "
-                               "rises, against one for the second arrival",
-    "test_pacing_time_from_offer": "each paced push's T1 is one interval after the previous T1, "
-                                   "so it is 20 to 31 ns short of one interval after the previous "
-                                   "push was offered",
-    "test_pacing_new_incarnation": "the first push after a new set-up leaves 32 us after it is "
-                                   "taken, when the old incarnation's farthest calendar slot comes "
-                                   "round, against at once",
-    "test_pacing_window_lifted": "after a result that clears paced the next push leaves 31.8 us "
-                                 "after the ACK, 31.3 us before the pacing time that the previous "
-                                 "paced push set",
-}
+KNOWN_ISSUES = {}
 
 
 def known(name):

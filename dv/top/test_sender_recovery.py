@@ -1027,12 +1027,6 @@ KNOWN_ISSUES = {
         "request keep their descriptors (DESC_LEVEL 1,017 for 7 pushes, against 1,023)",
     "test_two_retry_receipts": "retry receipts for two PSNs in consecutive ACKs leave two "
         "descriptors taken (DESC_LEVEL 1,022 against 1,024), and the second retry is resent twice",
-    "test_nack_rate_time_bit31_clear": "after an RNR NACK at a NIC time with bit 31 clear, one "
-        "paced push leaves in the next 8,080 ns, against one every 2,020 ns",
-    "test_nack_rate_time_bit31_set": "an RNR NACK at a NIC time with bit 31 set shortens the "
-        "pacing interval to 1,766 ns, against 2,020 ns",
-    "test_nack_rate_before_first_ack": "after an RNR NACK that comes before any ACK, the RNR "
-        "retry due 1 us later is not sent within 10 us",
 }
 
 

@@ -474,21 +474,7 @@ async def test_walk_pull_length(dut):
 # Pytest entries, one build of the single instance for this module
 
 # Known issues: these fail on the design as it stands
-KNOWN_ISSUES = {
-    "test_answer_across_reset": "the new delivery after the reset has the same ttt_idx and atag "
-                                "as the held one, so the held answer is applied to it "
-                                "(STALE_ANSWER 0, PSN 0 acknowledged) and its own RNR answer is "
-                                "dropped without a NACK",
-    "test_modify_against_rate_result": "with the modify issued 0 to 28 cycles after the ACK the "
-                                       "window stays at 6 packets after the 5 us ACK, so the old "
-                                       "fabric target is back in force, against 4.5 packets",
-    "test_bad_conn_drops_close": "a format drop of each kind offered 7 cycles after a wrong-source "
-                                 "push was taken moves RX_DROP_BAD_CONN by 1, against 2",
-    "test_nack_query_head": "a NACK query is answered with the RNR NACK of every entry on the "
-                            "NACK list (2 to 5), against the head's alone",
-    "test_walk_pull_length": "the teardown walk completes the pull of 200 bytes whose data "
-                             "arrived with length 3,313, against the request length",
-}
+KNOWN_ISSUES = {}
 
 
 def known(name):
