@@ -2,6 +2,7 @@
 
 import os
 from pathlib import Path
+from xml.etree import ElementTree
 
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
@@ -21,6 +22,21 @@ WARN_OFF = [
     "-Wno-UNUSEDSIGNAL",
     "-Wno-UNUSEDPARAM",
 ]
+
+
+# Exception types of a failed check, as cocotb names them in its results file
+CHECK_FAILURES = {"AssertionError", "ModelError"}
+
+
+def failed_checks_only(path):
+    """True when the results file lists failed tests and every failure is a failed check."""
+    try:
+        root = ElementTree.parse(path).getroot()
+    except (OSError, ElementTree.ParseError):
+        return False
+    kinds = [failure.get("type") for failure in root.iter("failure")]
+    kinds += ["error" for _ in root.iter("error")]
+    return bool(kinds) and all(kind in CHECK_FAILURES for kind in kinds)
 
 
 def read_filelist(name):
@@ -72,16 +88,25 @@ def run(toplevel, test_module, sources, build_name, parameters=None, testcase=No
         env.update(extra_env)
     # Keep results beside the build when builds are redirected, as testbenches may run in parallel
     results_xml = str(build_dir / "results.xml") if "ISZ_BUILD_DIR" in os.environ else None
-    results = runner.test(
-        hdl_toplevel=toplevel,
-        test_module=test_module,
-        testcase=testcase,
-        build_dir=build_dir,
-        test_dir=test_dir,
-        seed=seed,
-        plusargs=plusargs,
-        extra_env=env,
-        results_xml=results_xml,
-    )
+    try:
+        results = runner.test(
+            hdl_toplevel=toplevel,
+            test_module=test_module,
+            testcase=testcase,
+            build_dir=build_dir,
+            test_dir=test_dir,
+            seed=seed,
+            plusargs=plusargs,
+            extra_env=env,
+            results_xml=results_xml,
+        )
+    except SystemExit as stop:
+        # Under pytest cocotb exits with code 1 when a test fails. Raise failed checks as an
+        # assertion, so a known-issue mark covers them, and let a crash exit as before.
+        path = (Path(results_xml) if results_xml
+                else runner.test_dir / f"{runner.current_test_name}.result.xml")
+        if stop.code == 1 and failed_checks_only(path):
+            raise AssertionError(f"cocotb test(s) failed their checks in {test_module}") from None
+        raise
     _, failed = get_results(results)
     assert failed == 0, f"{failed} cocotb test(s) failed in {test_module}"
