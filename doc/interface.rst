@@ -938,13 +938,18 @@ sent.
 At the sender, an ACK updates the peer's three windows. For each window, a
 later base replaces the stored base and bitmap, an equal base ORs the
 bitmaps, and an earlier base leaves the stored state alone. A packet
-descriptor is then freed when the peer reports its PSN received. For an RNR
+descriptor is then freed when the peer reports its PSN received. The first
+copy of a push is also freed when a NACK or the retry receipt names its PSN,
+because either shows that the copy arrived. For an RNR
 retry or a resync of the data window, received is not enough, because the
 first copy already set the received bit. Such a descriptor is freed when the
 peer reports the PSN acknowledged, or when a NACK or the retry receipt names
 its PSN with the same or a later attempt. A later attempt is sent only after
 this one was answered, so a receipt that has moved on to the next attempt
-still frees the earlier copy.
+still frees the earlier copy. A CIE NACK, or an RNR NACK of attempt 7, ends
+every copy of its push: none is resent, and their descriptors are freed.
+The sender keeps the latest receipt, from an ACK or a NACK, until the next one
+replaces it or the acknowledged base passes its PSN.
 
 ULP answers
 ~~~~~~~~~~~
@@ -1201,7 +1206,10 @@ An accepted request completes exactly once. Push completions are
 reported in RSN order on all connections, because a push completes only
 when all earlier RSNs of its connection have completed. On an ordered
 connection pull completions are also in RSN order. On an unordered
-connection a pull completes as soon as its data arrives. A request for a
+connection a pull completes as soon as its data arrives. A push that a CIE
+NACK or an RNR NACK of attempt 7 ends completes when the NACK is taken, once
+every earlier RSN of its connection has completed, and does not wait for its
+resync. A request for a
 connection that is not ACTIVE completes at once with ``ST_NOT_ACTIVE``, out
 of any order, and gets no RSN.
 
@@ -1246,7 +1254,8 @@ full. An exhausted pool stalls only the class that needs it.
    * - ITT (initiator)
      - Each accepted request
      - Its completion has been reported and every earlier RSN is freed (at
-       once for ``ST_NOT_ACTIVE``)
+       once for ``ST_NOT_ACTIVE``). After a CIE NACK or an RNR NACK of
+       attempt 7, its resync must also have been sent.
    * - TTT (target)
      - Each new push or pull request, and each held resync placeholder
      - Push answered with success, pull data reported received, NACK
@@ -1322,7 +1331,9 @@ state of the connection. Teardown and reclaim also bump the generation and
 then run the same walk. The walk completes each ITT entry of the connection
 that has not reported its completion, in RSN order, with ``ST_TORN_DOWN``
 (teardown) or ``ST_RECLAIMED`` (reclaim), and returns a pull credit for each
-pull. It frees all descriptors and TTT entries of the connection and cancels
+pull. A teardown completes a transaction whose status was already decided
+(``ST_CIE`` or ``ST_RETRY_EXHAUSTED``) but that waited for an earlier RSN with
+that status and code instead. It frees all descriptors and TTT entries of the connection and cancels
 its four timers. A set-up is refused until the walk has ended.
 
 A connection is reclaimed when its oldest outstanding ITT entry (counted
@@ -1380,6 +1391,12 @@ unless a row below says otherwise.
      - If the teardown comes first, the entry is freed and the answer is
        stale. If the answer comes first, it is applied and the walk then
        frees what is left.
+   * - CIE NACK, or RNR NACK of attempt 7, and teardown of its connection
+     - If the NACK comes first, the push completes with the NACK's status
+       and code, also when the teardown reaches it while an earlier RSN is
+       still open. If the teardown comes first, the NACK is dropped
+       (``CNT_RX_DROP_BAD_CONN``) and the push completes with
+       ``ST_TORN_DOWN``.
    * - Packet and teardown or reclaim of its connection
      - A packet admitted after the state leaves ACTIVE is dropped
        (``CNT_RX_DROP_BAD_CONN``).

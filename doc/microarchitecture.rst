@@ -473,8 +473,12 @@ Received header (``isz_rx_proc``)
    queue one follow-up. An ACK whose follow-up finds the queue full arms
    ``TK_RETX`` for the present instead, and the fire runs the same walk.
    NACKs act on the ITT entry whose index, RSN and
-   attempt they echo. An RNR NACK of attempt 7 is handled like a CIE NACK,
-   with status ``ST_RETRY_EXHAUSTED``.
+   attempt they echo. A CIE NACK writes its status and code into the entry,
+   sets ``ITT_RESYNC_WAIT`` and queues the entry on ``rnr_q`` for its
+   resync. An RNR NACK of attempt 7 is handled like a CIE NACK,
+   with status ``ST_RETRY_EXHAUSTED``. Either NACK leaves its attempt as the
+   retry receipt, which frees every copy of the push, and its follow-up
+   reports the completion.
 
 ACK follow-up (``isz_loss``)
    Walk the send-order list from its head: free every descriptor the peer
@@ -536,6 +540,12 @@ Completion walk (``isz_txn``)
    acknowledged, a pull whose data arrived, and any entry in
    ``ITT_COMPLETE``. Report each one that was not already reported
    (``ITT_REPORTED``), free it, and return a pull credit for a pull.
+   A push in ``ITT_RESYNC_WAIT`` is reported where the walk reaches it, but
+   it stays on the ITT list, because ``rnr_q`` still links through it. The
+   walk writes it ``ITT_RESYNC_REPORTED`` and stops there, and answers
+   ``isz_loss`` only once that write is accepted. The scheduler sends the
+   resync and writes the entry ``ITT_REPORTED``, which a later walk frees
+   without a report.
 
 ULP answer (``isz_txn``)
    Read the TTT entry named by the answer, drop it if its tag differs or it
@@ -579,7 +589,9 @@ Teardown and reclaim walk (``isz_txn``)
    ``EQ_RECLAIMED``. Each acquire then takes up to 8 entries off the ITT
    list, the TTT list, the send-order list and the retransmit list, in that
    order. An ITT entry not yet reported is completed with ``ST_TORN_DOWN``
-   or ``ST_RECLAIMED`` and freed, with a pull credit for a pull. A TTT
+   or ``ST_RECLAIMED`` and freed, with a pull credit for a pull. A teardown
+   completes an entry in ``ITT_RESYNC_WAIT`` or ``ITT_COMPLETE`` with its
+   own status and code instead, because its outcome came first. A TTT
    entry is written ``TTT_FREE`` and then freed. A descriptor is freed. A
    walk with entries left re-queues itself. Once the lists are empty, the
    walk cancels the four timers, clears the lists and flags in SND, RCV and

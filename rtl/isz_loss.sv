@@ -477,7 +477,8 @@ module isz_loss #(
 
   // The operations of a step use their own copy, because the next descriptor may land in cur
   assign itt_found = itt_rsp_rdata.st.conn == evt.conn && itt_rsp_rdata.st.rsn == cur_new.st.rsn &&
-      itt_rsp_rdata.dyn.state != ITT_COMPLETE && itt_rsp_rdata.dyn.state != ITT_REPORTED;
+      !(itt_rsp_rdata.dyn.state inside {ITT_RESYNC_WAIT, ITT_COMPLETE, ITT_REPORTED,
+                                        ITT_RESYNC_REPORTED});
   assign ttt_found = ttt_rsp_rdata.st.conn == evt.conn && ttt_rsp_rdata.dyn.state != TTT_FREE;
 
   always_comb begin

@@ -43,12 +43,13 @@ module isz_loss_judge (
       peer.retry_attempt >= desc.dyn.attempt;
 
   // A retry or resync counts only once acknowledged, because the first copy set the received bit.
-  // A resync ignores the receipt, which the NACK that started it has already set.
+  // A resync ignores the receipt, which the NACK that started it has already set. A NACK or receipt
+  // for the PSN of a first push copy shows that it arrived.
   always_comb begin
     if (desc.st.req_window) received = req_received;
     else if (desc.dyn.resync) received = ack_received;
     else if (desc.dyn.retry) received = ack_received || retry_reported;
-    else received = rcv_received;
+    else received = rcv_received || (desc.st.ptype == PT_PUSH && retry_reported);
   end
 
   // Leave RACK out until the first RTT sample, because no packet has been reported received

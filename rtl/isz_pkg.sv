@@ -524,7 +524,8 @@ package isz_pkg;
     ITT_RNR_WAIT = 3'd2,
     ITT_RESYNC_WAIT = 3'd3,
     ITT_COMPLETE = 3'd4,
-    ITT_REPORTED = 3'd5
+    ITT_REPORTED = 3'd5,
+    ITT_RESYNC_REPORTED = 3'd6
   } itt_state_e;
 
   typedef struct packed {

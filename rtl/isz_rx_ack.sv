@@ -43,6 +43,7 @@ package isz_rx_ack;
     logic             sample_valid;
     logic      [16:0] stored_sum;
     logic      [15:0] stored_acked;
+    psn_t             retry_offset;
 
       ack = hdr_ack_t'(evt.hdr);
       nack = hdr_data_t'(evt.hdr);
@@ -71,6 +72,8 @@ package isz_rx_ack;
     // Add to a sample already waiting for the retrigger
       stored_sum = 17'(ctx.cc.sample_acked) + 17'(acked);
       stored_acked = stored_sum[16] ? 16'hffff : stored_sum[15:0];
+
+      retry_offset = ctx.peer.retry_psn - ack.ack_base;
 
     // The NACK names an ITT entry, its RSN and its attempt
       itt_match = cls.itt_read && cls.itt_in_range && itt.st.conn == evt.conn &&
@@ -173,6 +176,9 @@ package isz_rx_ack;
           act.ctx.peer.retry_valid   = 1'b1;
           act.ctx.peer.retry_psn     = ack.retry_psn;
           act.ctx.peer.retry_attempt = ack.retry_attempt;
+        end else if (ack_newer && retry_offset[PSN_W-1]) begin
+          // Drop a receipt once its PSN is acknowledged, so it never frees a copy sent a PSN wrap later
+          act.ctx.peer.retry_valid = 1'b0;
         end
 
         // Update RACK time and RTT

@@ -252,6 +252,7 @@ module isz_tx_build #(
 
   // Data-class choice
   logic  rnr_time;
+  logic  rnr_resync;
   logic  rnr_due;
   logic  rnr_live;
   logic  rnr_discard;
@@ -270,8 +271,10 @@ module isz_tx_build #(
 
   // Wait for the due time of an RNR retry only
   assign rnr_time = t1_before_eq(build_rnr.dyn.due, now_low);
-  assign rnr_due = build_rnr.dyn.state == ITT_RESYNC_WAIT || rnr_time;
-  assign rnr_live = build_rnr.dyn.state == ITT_RNR_WAIT || build_rnr.dyn.state == ITT_RESYNC_WAIT;
+  assign rnr_resync = build_rnr.dyn.state == ITT_RESYNC_WAIT ||
+      build_rnr.dyn.state == ITT_RESYNC_REPORTED;
+  assign rnr_due = rnr_resync || rnr_time;
+  assign rnr_live = build_rnr.dyn.state == ITT_RNR_WAIT || rnr_resync;
   assign rnr_discard = plan.data_path == DATA_QUEUES && plan.rnr_read && !rnr_live;
   assign rnr_waiting = plan.data_path == DATA_QUEUES && plan.rnr_read && rnr_live && !rnr_due;
   assign candidate_idx = plan.candidate == CAND_PULL_REQ ? ctx.txn.pull_q.head : ctx.txn.push_q.head;
@@ -481,7 +484,9 @@ module isz_tx_build #(
               d.itt_dyn.state   = ITT_SENT;
               d.itt_dyn.attempt = build_rnr.dyn.attempt + 1'b1;
             end else begin
-              d.itt_dyn.state        = ITT_COMPLETE;
+              // The completion walk frees an entry it has already reported without a second report
+              d.itt_dyn.state        = build_rnr.dyn.state == ITT_RESYNC_REPORTED ? ITT_REPORTED :
+                  ITT_COMPLETE;
               d.cnt[CNT_RESYNC_SENT] = 1'b1;
             end
           end else if (candidate_send) begin

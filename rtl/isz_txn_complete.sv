@@ -95,26 +95,36 @@ module isz_txn_complete #(
   logic last;
   logic more;
   logic speculate;
+  logic held;
+  logic hold_report;
 
   assign e = itw_rsp_rdata;
   assign delta = e.dyn.psn - ack_base;
   assign acked = delta[PSN_W-1] || (delta < PSN_W'(DATA_WIN) && ack_bitmap[delta[DWIN_W-2:0]]);
   assign pull = e.st.op == OP_PULL;
   assign silent = e.dyn.state == ITT_REPORTED;
-  assign report = e.dyn.state == ITT_COMPLETE ||
+  assign held = e.dyn.state == ITT_RESYNC_WAIT || e.dyn.state == ITT_RESYNC_REPORTED;
+  assign report = !held && (e.dyn.state == ITT_COMPLETE ||
                   (!pull && acked && e.dyn.state != ITT_QUEUED && !silent) ||
-                  (pull && ordered && e.dyn.data_received && !silent);
+                  (pull && ordered && e.dyn.data_received && !silent));
+  // Report a push that a NACK ended, and keep it on the list until its resync has left
+  assign hold_report = arrive && e.dyn.state == ITT_RESYNC_WAIT;
   assign take = arrive && (report || silent);
   assign last = cur == txn.itt_list.tail;
   assign more = !last && steps + 1'b1 < budget;
 
+  // State write of a held entry
+  logic  write_want;
+  pidx_t write_idx;
+  itt_t  write_entry;
+
   // Read the next entry before the decision on this one is known
   assign speculate = arrive && !last && steps + 1'b1 < budget;
-  assign itw_req_valid = read_want || speculate;
-  assign itw_req_idx = read_want ? read_idx : e.rsn_next;
-  assign itw_req_write = 1'b0;
-  assign itw_req_mask = '0;
-  assign itw_req_wdata = '0;
+  assign itw_req_valid = read_want || speculate || write_want;
+  assign itw_req_idx = write_want ? write_idx : read_want ? read_idx : e.rsn_next;
+  assign itw_req_write = write_want;
+  assign itw_req_mask = write_want ? ITT_GROUPS'(1) << ITT_G_DYN : '0;
+  assign itw_req_wdata = write_entry;
 
   // Finish on the first entry that is not done, or at the budget
   assign finish = state == CW_WALK && arrive && !(take && more);
@@ -123,11 +133,12 @@ module isz_txn_complete #(
     if (!rst_n) begin
       state        <= CW_IDLE;
       read_want    <= 1'b0;
+      write_want   <= 1'b0;
       flight       <= '0;
       live         <= '0;
       cw_rsp_valid <= 1'b0;
     end else begin
-      flight       <= {flight[0], itw_req_valid && itw_req_ready};
+      flight       <= {flight[0], itw_req_valid && itw_req_ready && !itw_req_write};
       live         <= {live[0] && !finish, itw_req_valid && itw_req_ready && !finish};
       cw_rsp_valid <= 1'b0;
       if (itw_req_valid && itw_req_ready) read_want <= 1'b0;
@@ -144,13 +155,21 @@ module isz_txn_complete #(
         end
         CW_WALK: begin
           if (finish) begin
-            cw_rsp_valid <= 1'b1;
+            cw_rsp_valid <= !hold_report;
+            write_want   <= hold_report;
             read_want    <= 1'b0;
             state        <= CW_DRAIN;
           end
         end
-        CW_DRAIN: if (flight == '0) state <= CW_IDLE;
-        default:  state <= CW_IDLE;
+        // Answer once the state write is taken, so it lands before the lock is released
+        CW_DRAIN: begin
+          if (write_want && itw_req_ready) begin
+            write_want   <= 1'b0;
+            cw_rsp_valid <= 1'b1;
+          end
+          if (flight == '0 && !write_want) state <= CW_IDLE;
+        end
+        default: state <= CW_IDLE;
       endcase
     end
   end
@@ -179,6 +198,12 @@ module isz_txn_complete #(
       txn.itt_list.valid <= !last;
     end
     if (finish) cw_rsp_more <= take && !last;
+    if (hold_report) begin
+      write_idx             <= cur;
+      write_entry           <= '0;
+      write_entry.dyn       <= e.dyn;
+      write_entry.dyn.state <= ITT_RESYNC_REPORTED;
+    end
   end
 
   assign cw_rsp_txn = txn;
@@ -195,7 +220,7 @@ module isz_txn_complete #(
     cpl_data.length = e.st.length;
   end
 
-  assign cpl_valid  = take && report;
+  assign cpl_valid  = (take && report) || hold_report;
   assign free_valid = take;
   assign free_data  = {pull, cur};
 
@@ -203,7 +228,7 @@ module isz_txn_complete #(
   logic [STEP_W-1:0] cpl_unused;
   logic [STEP_W-1:0] free_unused;
 
-  assign cpl_unused  = budget - reported - STEP_W'(take && report);
+  assign cpl_unused  = budget - reported - STEP_W'(cpl_valid);
   assign free_unused = budget - steps - STEP_W'(take);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -236,7 +261,7 @@ module isz_txn_complete #(
 
   a_one_read_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      itw_req_valid && itw_req_ready |-> !flight[0] && !(flight[1] && !arrive));
+      itw_req_valid && itw_req_ready && !itw_req_write |-> !flight[0] && !(flight[1] && !arrive));
 
   a_read_held :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

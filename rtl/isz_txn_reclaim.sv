@@ -285,6 +285,7 @@ module isz_txn_reclaim #(
   list_e                 list;
   logic     [       1:0] flight;
   itt_t                  itt_entry;
+  logic                  itt_reported;
   ttt_t                  ttt_entry;
   desc_t                 desc_entry;
 
@@ -506,7 +507,7 @@ module isz_txn_reclaim #(
       case (list)
         LIST_ITT: begin
           itt_used           <= itt_used + 1'b1;
-          cpl_used           <= cpl_used + STEP_W'(itt_entry.dyn.state != ITT_REPORTED);
+          cpl_used           <= cpl_used + STEP_W'(!itt_reported);
           txn.itt_count      <= txn.itt_count - 1'b1;
           txn.itt_list.head  <= itt_entry.rsn_next;
           txn.itt_list.valid <= txn.itt_list.head != txn.itt_list.tail;
@@ -588,18 +589,25 @@ module isz_txn_reclaim #(
   assign requeue_in   = '{conn: job.conn, kind: reclaim ? JOB_RECLAIM : JOB_TEARDOWN};
   assign stale        = finish && found_stale;
 
-  // Complete and free the head entry
+  // Complete and free the head entry. A teardown keeps the status of an entry that was ended
+  // before it and waits only for an earlier RSN.
+  logic itt_ended;
+
+  assign itt_reported = itt_entry.dyn.state inside {ITT_REPORTED, ITT_RESYNC_REPORTED};
+  assign itt_ended = !reclaim && itt_entry.dyn.state inside {ITT_RESYNC_WAIT, ITT_COMPLETE};
+
   always_comb begin
     cpl_data        = '0;
     cpl_data.conn   = job.conn;
     cpl_data.op     = itt_entry.st.op;
     cpl_data.tag    = itt_entry.st.tag;
     cpl_data.rsn    = itt_entry.st.rsn;
-    cpl_data.status = reclaim ? ST_RECLAIMED : ST_TORN_DOWN;
+    cpl_data.status = itt_ended ? itt_entry.dyn.status : reclaim ? ST_RECLAIMED : ST_TORN_DOWN;
+    cpl_data.code   = itt_ended ? itt_entry.dyn.code : '0;
     cpl_data.length = itt_entry.st.length;
   end
 
-  assign cpl_valid = state == W_STEP && list == LIST_ITT && itt_entry.dyn.state != ITT_REPORTED;
+  assign cpl_valid = state == W_STEP && list == LIST_ITT && !itt_reported;
   assign itt_free_valid = state == W_STEP && list == LIST_ITT;
   assign itt_free_data = {itt_entry.st.op == OP_PULL, txn.itt_list.head};
   assign ttt_free_valid = state == W_STEP && list == LIST_TTT;

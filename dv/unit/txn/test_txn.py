@@ -14,9 +14,9 @@ sys.path.insert(0, str(HERE.parents[1]))
 from txn_bench import Bench  # noqa: E402
 from txn_types import (  # noqa: E402
     CNT_STALE_ANSWER, CNT_STALE_TIMER, CONN_ACTIVE, CONN_ERROR, CONN_IDLE, CONN_RECLAIMING, CTX,
-    DATA_WIN, DESC, EQ_RECLAIMED, ITT_COMPLETE, ITT_QUEUED, ITT_REPORTED, ITT_SENT, NK_CIE, NK_RNR,
-    OP_PULL, OP_PUSH, PT_PULL_DATA, PT_PUSH, RSP_CIE, RSP_RNR, RSP_SUCCESS, ST_NOT_ACTIVE,
-    ST_RECLAIMED, ST_RETRY_EXHAUSTED, ST_TORN_DOWN, TK_ACK, TK_RECLAIM, TK_RETX, TK_RNR,
+    DATA_WIN, DESC, EQ_RECLAIMED, ITT_COMPLETE, ITT_QUEUED, ITT_REPORTED, ITT_RESYNC_REPORTED,
+    ITT_RESYNC_WAIT, ITT_SENT, NK_CIE, NK_RNR, OP_PULL, OP_PUSH, PT_PULL_DATA, PT_PUSH, RSP_CIE,
+    RSP_RNR, RSP_SUCCESS, ST_CIE, ST_NOT_ACTIVE, ST_RECLAIMED, ST_RETRY_EXHAUSTED, ST_TORN_DOWN, TK_ACK, TK_RECLAIM, TK_RETX, TK_RNR,
     TTT_CLOSED, TTT_FREE, TTT_HELD, TTT_NACKED, TTT_PULL_QUEUED, TTT_RNR_WAIT, TTT_WITH_ULP,
     serial_lt, t1_before_eq)
 
@@ -303,6 +303,49 @@ async def completion_walk(dut):
     cocotb.log.info("walk without completion credits answered at once with more set")
     assert not bench.itt.out, f"entries never freed: {sorted(bench.itt.out)}"
     assert not bench.errors
+
+
+@cocotb.test()
+async def completion_walk_resync(dut):
+    """A push that a CIE NACK ended is reported when the walk reaches it and stays listed until
+    its resync has left. A later walk frees it without a second report."""
+    bench = Bench(dut, seed=13, ready=0.6)
+    await bench.start()
+    activate(bench, 6)
+    bench.req_q.extend(random_request(bench.rng, 6, OP_PUSH) for _ in range(3))
+    await bench.settle()
+    ctx = bench.context(6)
+    order = walk_list(bench.itt, ctx["txn"]["itt_list"]["head"], 3, "rsn_next")
+    for n, idx in enumerate(order):
+        entry = bench.itt.get(idx)
+        entry["dyn"]["state"] = ITT_RESYNC_WAIT if n == 1 else ITT_SENT
+        entry["dyn"]["psn"] = 40 + n
+        if n == 1:
+            entry["dyn"]["status"], entry["dyn"]["code"] = ST_CIE, 0x4D
+        bench.itt.put(idx, entry)
+    ctx["peer"]["ack_base"] = 43
+
+    txn, more = await bench.walk(6)
+    await bench.settle()
+    cocotb.log.info("first walk: completions %s", [(c["rsn"], c["status"]) for c in bench.cpl])
+    assert [(c["rsn"], c["status"], c["code"]) for c in bench.cpl] == [(0, 0, 0), (1, ST_CIE, 0x4D)]
+    assert bench.itt_frees == order[:1] and not more
+    assert txn["itt_list"]["head"] == order[1] and txn["itt_count"] == 2
+    assert bench.itt.get(order[1])["dyn"]["state"] == ITT_RESYNC_REPORTED
+
+    cocotb.log.info("a walk before the resync leaves reports nothing")
+    txn, more = await bench.walk(6)
+    await bench.settle()
+    assert len(bench.cpl) == 2 and bench.itt_frees == order[:1]
+
+    cocotb.log.info("the resync has left: the entry is freed silently")
+    entry = bench.itt.get(order[1])
+    entry["dyn"]["state"] = ITT_REPORTED
+    bench.itt.put(order[1], entry)
+    txn, more = await bench.walk(6)
+    await bench.settle()
+    assert [c["rsn"] for c in bench.cpl] == [0, 1, 2]
+    assert bench.itt_frees == order and not txn["itt_list"]["valid"]
 
 
 # Target answers
@@ -1005,9 +1048,13 @@ def walk_plan(bench, conn, status):
     reports = []
     for idx in itt:
         entry = bench.itt.get(idx)
-        if entry["dyn"]["state"] != ITT_REPORTED:
+        dyn = entry["dyn"]
+        # A teardown keeps the outcome of an entry that was ended before it
+        ended = status == ST_TORN_DOWN and dyn["state"] in (ITT_RESYNC_WAIT, ITT_COMPLETE)
+        if dyn["state"] not in (ITT_REPORTED, ITT_RESYNC_REPORTED):
             reports.append({"conn": conn, "op": entry["st"]["op"], "tag": entry["st"]["tag"],
-                            "rsn": entry["st"]["rsn"], "status": status, "code": 0,
+                            "rsn": entry["st"]["rsn"], "status": dyn["status"] if ended else status,
+                            "code": dyn["code"] if ended else 0,
                             "length": entry["st"]["length"]})
     return {
         "itt": itt,
@@ -1036,7 +1083,8 @@ def steps_per_lock(bench, conn, plan, since):
 
 def check_walked(bench, conn, plan, state, status):
     """The connection is empty in the given state, and everything the plan names is back."""
-    got = [c for c in bench.cpl if c["conn"] == conn and c["status"] == status]
+    statuses = {status} | {r["status"] for r in plan["reports"]}
+    got = [c for c in bench.cpl if c["conn"] == conn and c["status"] in statuses]
     assert got == plan["reports"], f"conn {conn}: walk completions differ"
     assert not set(plan["itt"]) & bench.itt.out, f"conn {conn}: ITT entries left"
     assert not set(plan["ttt"]) & bench.ttt.out, f"conn {conn}: TTT entries left"
@@ -1093,6 +1141,10 @@ async def teardown_walk(dut):
             elif pick < 0.65:
                 entry["dyn"]["state"] = ITT_COMPLETE
                 entry["dyn"]["status"] = ST_RETRY_EXHAUSTED
+            elif pick < 0.75 and entry["st"]["op"] == OP_PUSH:
+                entry["dyn"]["state"] = ITT_RESYNC_WAIT if pick < 0.7 else ITT_RESYNC_REPORTED
+                entry["dyn"]["status"] = ST_CIE
+                entry["dyn"]["code"] = 0x5A
             elif entry["st"]["op"] == OP_PULL and not ordered[conn]:
                 entry["dyn"]["state"] = ITT_REPORTED
             bench.itt.put(idx, entry)
