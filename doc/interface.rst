@@ -1123,6 +1123,17 @@ each consecutive expiry up to 64 times, and it returns to the base value on
 an ACK that reports a new packet received. Each resend carries a new T1, so an
 ACK is matched to the copy whose T1 it echoes.
 
+One retransmit timer of each connection serves four deadlines: the RACK
+loss time and the retransmit timeout of the oldest packet in flight, the
+probe time, and the lost-NACK time while the acknowledged base trails (see
+`Lost NACKs`_). The block keeps it at the earliest of the deadlines that
+apply, after every send and after every ACK, NACK and timer event. A send
+with nothing else in flight arms it for the earlier of ``rto_min_ns`` and
+``probe_min_ns`` after the send, unless the lost-NACK time comes first, and
+a timer event that finds nothing due arms it again for the earliest
+deadline. A resend, probe or NACK query therefore never leaves before its
+deadline, and on an otherwise idle block it leaves within 500 ns after it.
+
 Each resend counts toward the packet's retransmit count. A packet that is
 found lost again after ``retx_limit`` resends has reached the retransmit
 limit. Its transaction completes with ``ST_RETRY_EXHAUSTED`` (for pull data,

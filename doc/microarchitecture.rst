@@ -405,11 +405,11 @@ Transmit event (``isz_tx_sched``)
    window and cwnd). Pull data and push data need the data window and
    cwnd, a pull request needs only the request window, so a full request
    window never stalls data. A sent packet gets a descriptor appended to
-   the send-order list, its T1 is the low 32 bits of ``now``, and the
-   retransmit timer is armed if the list was empty. A data event that
-   sends nothing while the ``rnr_q`` head is not yet due arms ``TK_RNR``
-   for its due time, because the NACK arms that timer only for an empty
-   queue. A probe resends the send-order tail where it stands. Only its
+   the send-order list and its T1 is the low 32 bits of ``now``. The send
+   arms the retransmit timer as described under the ACK follow-up. A data
+   event that sends nothing while the ``rnr_q`` head is not yet due arms
+   ``TK_RNR`` for its due time, because the NACK arms that timer only for
+   an empty queue. A probe resends the send-order tail where it stands. Only its
    DYN group is written, with the new T1 and one more resend in its
    retransmit count, so the list stays in send order. The event clears
    ``probe_pending`` and sends nothing when the tail is held by an
@@ -484,10 +484,9 @@ ACK follow-up (``isz_loss``)
    Walk the send-order list from its head: free every descriptor the peer
    reports received (acknowledged for a retry or resync, or matched by the
    retry report), move a lost one to the retransmit list, and stop at the
-   first one that is neither, arming the retransmit timer for the moment it
-   becomes lost. Then call the completion walk and release. A resync past
-   the retransmit limit sets RECLAIMING and sends a reclaim request to
-   ``isz_txn``, which bumps the generation when its walk starts.
+   first one that is neither. Then call the completion walk and release. A
+   resync past the retransmit limit sets RECLAIMING and sends a reclaim
+   request to ``isz_txn``, which bumps the generation when its walk starts.
 
    Before the send-order walk, the unit steps along the retransmit list
    (up to eight entries) and frees each entry the peer reports received,
@@ -497,7 +496,16 @@ ACK follow-up (``isz_loss``)
    Until the first RTT sample (``rack_t1`` still zero) no packet is found
    lost by RACK, because none has been reported received.
 
-   The probe shares the ``TK_RETX`` timer. Its wait of
+   One ``TK_RETX`` timer serves four deadlines: the RACK loss time and the
+   timeout of the send-order head, the probe time and the lost-NACK time. A
+   walk that stops with packets in flight arms it for the earliest of those
+   that apply. The head's deadline is the earlier of its RACK loss time (T1
+   plus ``rack_rtt`` plus ``reorder_window_ns``, for a head sent before the
+   RACK time) and its T1 plus the backed-off timeout, or plus the base
+   timeout after a walk that freed a received packet. An order-held head is
+   due at the end of its hold.
+
+   The probe wait of
    max(``probe_min_ns``, 2 × ``srtt``) runs from the later of the tail's
    T1 and the end of the last sample (``rack_t1`` plus ``rack_rtt``). A
    walk that stops with packets in flight reads the tail descriptor for
@@ -512,7 +520,8 @@ ACK follow-up (``isz_loss``)
 
    While the peer's acknowledged base trails its received base, the same
    timer is also armed for the lost-NACK time, ``last_ack_time`` plus
-   ``lost_nack_timeout_ns``, when that is earlier or nothing is in flight.
+   ``lost_nack_timeout_ns``, when that is earlier, and for that time alone
+   when nothing is in flight.
    The receive processor sets ``last_ack_time`` when an ACK moves the
    acknowledged base or when the base starts to trail. A fire past the
    lost-NACK time sets ``query_pending``, sets ``last_ack_time`` to the
@@ -521,11 +530,21 @@ ACK follow-up (``isz_loss``)
    pointing its NACK cursor at the NACK list head, or, with an empty list,
    by owing ``NK_NONE_PENDING`` and an ACK.
 
-   A walk that leaves packets on the retransmit list clears
-   ``retx_timer_armed`` even while the base trails, so the resend arms the
-   timer for its own timeout. That deadline replaces the lost-NACK time
-   until the next fire, which arms for the earlier of the two again, so a
-   query can be up to ``rto_min_ns`` late.
+   A send arms the timer too, because the walk cannot know the packets sent
+   after it. A send to an empty send-order list arms it for the earlier of
+   ``rto_min_ns`` and ``probe_min_ns`` after the send, which comes no later
+   than the packet's own timeout and probe time, and the walk at that time
+   works out the exact deadline. When ``retx_timer_armed`` is set, the base
+   trails and the lost-NACK time comes first, the send leaves the timer
+   alone, because the last walk armed it for that time. A send behind
+   packets in flight arms only while ``retx_timer_armed`` is clear, and then
+   for the present, so that a walk finds the new tail's probe time. Every
+   send sets the flag. A walk clears it when it stops with the tail reported
+   received (its deadline then holds no probe time), when it leaves only
+   the retransmit list (whose resends arm the timer), and when it leaves
+   nothing with the base level. The scheduler's check of the lost-NACK time
+   runs a cycle behind ``now``, so a lost-NACK time within a cycle of the
+   send's own deadline gives way to it.
 
    The timer port's view (``isz_loss_pkg::timer_view_t``) is CTL, SND, PEER
    and TXN. The walk keeps it in one working register. A grant that arrives

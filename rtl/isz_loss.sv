@@ -287,6 +287,7 @@ module isz_loss #(
   t1_t              sample_end;
   t1_t              rack_limit;
   t1_t              rto;
+  t1_t              loss_wait;
 
   // Read-ahead of the next descriptor
   logic             fetch_pending;
@@ -857,6 +858,9 @@ module isz_loss #(
       end
 
       S_TAIL: begin
+        // The head is lost at the earlier of its RACK loss time and its timeout
+        loss_wait <= cur_before_rack && 32'(rack_sum) < (progress ? 32'(rto_base) : rto) ?
+            t1_t'(rack_sum) : (progress ? t1_t'(rto_base) : rto);
         if (!tail_read) begin
           tail_t1       <= cur.dyn.send_t1;
           tail_received <= 1'b0;
@@ -980,9 +984,7 @@ module isz_loss #(
         case (finish_step)
           3'd0: begin
             // A walk that freed a received packet has returned the timeout to its base value
-            arm_t1  <= cur.dyn.send_t1 + (cur.dyn.order_hold ? '0 :
-                                          cur_before_rack ? t1_t'(rack_sum) :
-                                          progress ? t1_t'(rto_base) : rto);
+            arm_t1  <= cur.dyn.send_t1 + (cur.dyn.order_hold ? '0 : loss_wait);
             nack_t1 <= work.snd.last_ack_time + t1_t'(params.lost_nack_timeout_ns);
             // The probe wait runs from the later of the last sample's ACK and the last send
             probe_ref <= sampled && t1_before_eq(tail_t1, sample_end) ? sample_end : tail_t1;
@@ -1012,6 +1014,8 @@ module isz_loss #(
                 arm_gap <= probe_gap;
               end
             end
+            // With no probe in the deadline, the next send arms the timer for a walk at once
+            if (stopped && tail_received) work.snd.retx_timer_armed <= 1'b0;
           end
           3'd5: arm_deadline <= now + time_t'(arm_gap);
           default: ;

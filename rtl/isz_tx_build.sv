@@ -6,7 +6,7 @@ module isz_tx_build #(
     input  logic                                              clk,
     input  logic                                              rst_n,
     input  isz_pkg::time_t                                    now,
-    // Only the request reserve, rto_min_ns and retx_limit of params are read
+    // Only the request reserve, the loss timeouts and retx_limit of params are read
     // verilator lint_off UNUSEDSIGNAL
     input  isz_pkg::params_t                                  params,
     // verilator lint_on UNUSEDSIGNAL
@@ -372,6 +372,32 @@ module isz_tx_build #(
     moved.next            = '0;
   end
 
+  // Arm the retransmit timer at a send. A send to an empty list arms the earlier of rto_min_ns and
+  // probe_min_ns, which the walk at that time refines, unless the lost-NACK time that the last
+  // walk armed comes first. Behind packets in flight it arms only when the last walk armed no
+  // probe, and then for now, so that a walk finds the probe time of the new tail.
+  logic [23:0] send_wait;
+  logic [23:0] nack_lead;
+  t1_t         nack_ref;
+  logic        trailing;
+  logic        nack_first;
+  logic        send_arm;
+
+  always_ff @(posedge clk) begin
+    send_wait <= params.rto_min_ns < params.probe_min_ns ? params.rto_min_ns : params.probe_min_ns;
+    nack_lead <= params.lost_nack_timeout_ns > send_wait ? params.lost_nack_timeout_ns - send_wait :
+        '0;
+    nack_ref <= now_low - t1_t'(nack_lead);
+  end
+
+  assign trailing = ctx.data_used != ctx.unreported;
+
+  // The reference lags now by a cycle, so a lost-NACK time within a cycle of the send's own
+  // deadline gives way to it
+  assign nack_first = t1_before_eq(ctx.snd.last_ack_time, nack_ref);
+  assign send_arm = ctx.snd.send_order.valid ? !ctx.snd.retx_timer_armed :
+      !(ctx.snd.retx_timer_armed && trailing && nack_first);
+
   // Put the decision together
   always_comb begin
     d              = '0;
@@ -382,7 +408,7 @@ module isz_tx_build #(
     d.paced        = plan.paced;
     d.release_time = plan.release_time;
     d.interval     = plan.interval;
-    d.deadline_low = {1'b0, now_low} + (T1_W + 1)'(params.rto_min_ns);
+    d.deadline_low = {1'b0, now_low} + (ctx.snd.send_order.valid ? '0 : (T1_W + 1)'(send_wait));
     d.now_high     = now[TIME_W-1:T1_W];
     ack_more       = 1'b0;
 
@@ -526,7 +552,7 @@ module isz_tx_build #(
         d.link_write           = ctx.snd.send_order.valid;
         d.link_idx             = ctx.snd.send_order.tail;
         d.snd.send_order       = list_append(ctx.snd.send_order, d.entry_idx);
-        d.arm                  = !ctx.snd.retx_timer_armed;
+        d.arm                  = send_arm;
         d.snd.retx_timer_armed = 1'b1;
         d.cnt[CNT_TX_PACKETS]  = 1'b1;
       end

@@ -135,7 +135,6 @@ module and do not fail `make test`.
 | loss recovery, read | Pull data on the retransmit list that the peer reports received is freed only after its resend, because the send-order walk frees its TTT entry, and a follow-up looks at no more than eight entries of the retransmit list. |
 | probe wakes | When the newest packet has reached `retx_limit`, loss recovery still marks a probe due every `probe_min_ns` and wakes the scheduler, which then sends nothing, so a connection that gives up costs a walk and an empty transmit event every probe interval until the retransmit timeout ends it. |
 | loss walk length | Since the tail-loss probe, every walk that stops with packets in flight reads the tail descriptor. In `test_psn_wrap_edge_loss` the pushes then left 1.2 to 1.7 us later than before, the data window no longer filled with the default 4 us reorder window (peak 121 of 128, where the earlier build had 180 ns to spare), and the test now sets an 8 us reorder window. Whether the longer walk or changed congestion-window results slow the stream was not traced. A connection counts as having an RTT sample when `rack_t1` is not zero, so a sample sent at time 0 is taken as none. |
-| lost-NACK query | While the peer's acknowledged base trails, a resend arms the shared retransmit timer for `rto_min_ns` after it leaves, and that deadline replaces the lost-NACK time until the timer fires. A NACK query can therefore come up to `rto_min_ns` late. No test measures the query time. |
 | area | The 256-connection build is 336,595 standard cells (`make synth`), under 400,000. The context store is 60,703, over its 60,000, because three ports (receive, transmit, configuration) see the whole context and five ports keep release buffers. The context is 1,843 bits against a budget of about 1,300. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver (worst -24,064.89 ps on a RAM write mask in the receive processor at 256 connections). With those drivers disabled the worst slack is +136.20 ps at 256 connections and +153.16 ps at 2,048. Hold, the BC corner and placed timing have not run on the transport. |
 | layout | `make pnr` has not laid out any unit to sign-off (see `syn/README.rst`). The registers fail global routing from local congestion, and the timer wheel and rate port were stopped in the detailed router. The rate-update engine, scheduler and context store have not run. |
