@@ -940,16 +940,16 @@ later base replaces the stored base and bitmap, an equal base ORs the
 bitmaps, and an earlier base leaves the stored state alone. A packet
 descriptor is then freed when the peer reports its PSN received. The first
 copy of a push is also freed when a NACK or the retry receipt names its PSN,
-because either shows that the copy arrived. For an RNR
-retry or a resync of the data window, received is not enough, because the
-first copy already set the received bit. Such a descriptor is freed when the
-peer reports the PSN acknowledged, or when a NACK or the retry receipt names
-its PSN with the same or a later attempt. A later attempt is sent only after
-this one was answered, so a receipt that has moved on to the next attempt
-still frees the earlier copy. A CIE NACK, or an RNR NACK of attempt 7, ends
-every copy of its push: none is resent, and their descriptors are freed.
-The sender keeps the latest receipt, from an ACK or a NACK, until the next one
-replaces it or the acknowledged base passes its PSN.
+because either shows that the copy arrived. For an RNR retry or a resync of
+the data window, received is not enough, because the first copy already set
+the received bit. Such a descriptor is freed when the peer reports the PSN
+acknowledged, or when a NACK or the retry receipt names its PSN with the same
+or a later attempt. A later attempt is sent only after this one was answered,
+so a receipt that has moved on to the next attempt still frees the earlier
+copy. A CIE NACK, or an RNR NACK of attempt 7, ends every copy of its push:
+none is resent, and their descriptors are freed. The sender keeps the latest
+receipt, from an ACK or a NACK, until the next one replaces it or the
+acknowledged base passes its PSN.
 
 ULP answers
 ~~~~~~~~~~~
@@ -1220,9 +1220,8 @@ connection pull completions are also in RSN order. On an unordered
 connection a pull completes as soon as its data arrives. A push that a CIE
 NACK or an RNR NACK of attempt 7 ends completes when the NACK is taken, once
 every earlier RSN of its connection has completed, and does not wait for its
-resync. A request for a
-connection that is not ACTIVE completes at once with ``ST_NOT_ACTIVE``, out
-of any order, and gets no RSN.
+resync. A request for a connection that is not ACTIVE completes at once with
+``ST_NOT_ACTIVE``, out of any order, and gets no RSN.
 
 .. list-table:: When a transaction completes
    :header-rows: 1
@@ -1343,9 +1342,10 @@ then run the same walk. The walk completes each ITT entry of the connection
 that has not reported its completion, in RSN order, with ``ST_TORN_DOWN``
 (teardown) or ``ST_RECLAIMED`` (reclaim), and returns a pull credit for each
 pull. A teardown completes a transaction whose status was already decided
-(``ST_CIE`` or ``ST_RETRY_EXHAUSTED``) but that waited for an earlier RSN with
-that status and code instead. It frees all descriptors and TTT entries of the connection and cancels
-its four timers. A set-up is refused until the walk has ended.
+(``ST_CIE`` or ``ST_RETRY_EXHAUSTED``) but not yet reported with that status
+and code instead. The walk frees all descriptors and TTT entries of the
+connection and cancels its four timers. A set-up is refused until the walk
+has ended.
 
 A connection is reclaimed when its oldest outstanding ITT entry (counted
 from acceptance of the request) or TTT entry (counted from the arrival) has
@@ -1404,8 +1404,8 @@ unless a row below says otherwise.
        frees what is left.
    * - CIE NACK, or RNR NACK of attempt 7, and teardown of its connection
      - If the NACK comes first, the push completes with the NACK's status
-       and code, also when the teardown reaches it while an earlier RSN is
-       still open. If the teardown comes first, the NACK is dropped
+       and code, also when the teardown reaches it before its completion was
+       reported. If the teardown comes first, the NACK is dropped
        (``CNT_RX_DROP_BAD_CONN``) and the push completes with
        ``ST_TORN_DOWN``.
    * - Packet and teardown or reclaim of its connection
