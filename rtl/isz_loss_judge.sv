@@ -26,6 +26,7 @@ module isz_loss_judge (
   logic rcv_received;
   logic ack_received;
   logic retry_reported;
+  logic first_reported;
 
   assign req_offset = desc.st.psn - peer.req_base;
   assign rcv_offset = desc.st.psn - peer.rcv_base;
@@ -43,14 +44,16 @@ module isz_loss_judge (
       peer.retry_attempt >= desc.dyn.attempt;
 
   // A retry or resync counts only once acknowledged, because the first copy set the received bit.
-  // A resync ignores the receipt, which the NACK that started it has already set. A NACK or receipt
-  // for the PSN of a first push copy shows that it arrived.
+  // A resync ignores the receipt, which the NACK that started it has already set.
   always_comb begin
     if (desc.st.req_window) received = req_received;
     else if (desc.dyn.resync) received = ack_received;
     else if (desc.dyn.retry) received = ack_received || retry_reported;
-    else received = rcv_received || (desc.st.ptype == PT_PUSH && retry_reported);
+    else received = rcv_received || first_reported;
   end
+
+  // A NACK or receipt for the PSN of a first push copy shows that the copy arrived
+  assign first_reported = desc.st.ptype == PT_PUSH && retry_reported;
 
   // Leave RACK out until the first RTT sample, because no packet has been reported received
   assign before_rack = rack_valid && desc.dyn.send_t1 != rack_t1 &&

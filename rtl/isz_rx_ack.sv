@@ -176,9 +176,6 @@ package isz_rx_ack;
           act.ctx.peer.retry_valid   = 1'b1;
           act.ctx.peer.retry_psn     = ack.retry_psn;
           act.ctx.peer.retry_attempt = ack.retry_attempt;
-        end else if (ack_newer && retry_offset[PSN_W-1]) begin
-          // Drop a receipt once its PSN is acknowledged, so it never frees a copy sent a PSN wrap later
-          act.ctx.peer.retry_valid = 1'b0;
         end
 
         // Update RACK time and RTT
@@ -187,6 +184,9 @@ package isz_rx_ack;
           act.ctx.snd.rack_rtt = rtt_sample;
           act.ctx.snd.srtt     = ctx.snd.srtt == '0 ? rtt_sample : ctx.snd.srtt + srtt_step;
         end
+
+        // Drop a receipt once its PSN is acknowledged, so it never frees a copy a PSN wrap later
+        if (!ack.retry_valid && ack_newer && retry_offset[PSN_W-1]) act.ctx.peer.retry_valid = 1'b0;
 
         // Start the lost-NACK wait when the acknowledged base moves or begins to trail
         if (ack_newer || ctx.peer.ack_base == ctx.peer.rcv_base) act.ctx.snd.last_ack_time = now_t1;
