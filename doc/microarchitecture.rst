@@ -475,10 +475,10 @@ Received header (``isz_rx_proc``)
    NACKs act on the ITT entry whose index, RSN and
    attempt they echo. A CIE NACK writes its status and code into the entry,
    sets ``ITT_RESYNC_WAIT`` and queues the entry on ``rnr_q`` for its
-   resync. An RNR NACK of attempt 7 is handled like a CIE NACK,
-   with status ``ST_RETRY_EXHAUSTED``. Either NACK leaves its attempt as the
-   retry receipt, which frees every copy of the push, and its follow-up
-   reports the completion.
+   resync. An RNR NACK of attempt 7 is handled like a CIE NACK, with status
+   ``ST_RETRY_EXHAUSTED``. Either NACK leaves its attempt as the retry
+   receipt, which frees every copy of the push, and its follow-up reports
+   the completion.
 
 ACK follow-up (``isz_loss``)
    Walk the send-order list from its head: free every descriptor the peer
@@ -505,9 +505,9 @@ ACK follow-up (``isz_loss``)
    timeout after a walk that freed a received packet. An order-held head is
    due at the end of its hold.
 
-   The probe wait of
-   max(``probe_min_ns``, 2 × ``srtt``) runs from the later of the tail's
-   T1 and the end of the last sample (``rack_t1`` plus ``rack_rtt``). A
+   The probe wait of max(``probe_min_ns``, 2 × ``srtt``) runs from the
+   later of the tail's T1 and the end of the last sample (``rack_t1`` plus
+   ``rack_rtt``). A
    walk that stops with packets in flight reads the tail descriptor for
    its T1 and its receipt, unless it stopped at the tail. It arms the
    timer for the probe time when that comes before the head's loss time
@@ -521,9 +521,8 @@ ACK follow-up (``isz_loss``)
    While the peer's acknowledged base trails its received base, the same
    timer is also armed for the lost-NACK time, ``last_ack_time`` plus
    ``lost_nack_timeout_ns``, when that is earlier, and for that time alone
-   when nothing is in flight.
-   The receive processor sets ``last_ack_time`` when an ACK moves the
-   acknowledged base or when the base starts to trail. A fire past the
+   when nothing is in flight. The receive processor sets ``last_ack_time``
+   when an ACK moves the acknowledged base or when the base starts to trail. A fire past the
    lost-NACK time sets ``query_pending``, sets ``last_ack_time`` to the
    present, so the query repeats every ``lost_nack_timeout_ns``, and wakes
    the ACK class, which sends the query. The target answers a query by
