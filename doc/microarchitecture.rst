@@ -422,11 +422,11 @@ Transmit event (``isz_tx_sched``)
    cwnd, a pull request needs only the request window, so a full request
    window never stalls data. A sent packet gets a descriptor appended to
    the send-order list, its T1 is the low 32 bits of ``now`` (or its
-   pacing time when the header goes through the release buffer), and the
-   retransmit timer is armed if the list was empty. A data event that
-   sends nothing while the ``rnr_q`` head is not yet due arms ``TK_RNR``
-   for its due time, because the NACK arms that timer only for an empty
-   queue. A probe resends the send-order tail where it stands. Only its
+   pacing time when the header goes through the release buffer). The send
+   arms the retransmit timer as described under the ACK follow-up. A data
+   event that sends nothing while the ``rnr_q`` head is not yet due arms
+   ``TK_RNR`` for its due time, because the NACK arms that timer only for
+   an empty queue. A probe resends the send-order tail where it stands. Only its
    DYN group is written, with the new T1 and one more resend in its
    retransmit count, so the list stays in send order. The event clears
    ``probe_pending`` and sends nothing when the tail is held by an
@@ -513,20 +513,23 @@ Received header (``isz_rx_proc``)
    queue one follow-up. An ACK whose follow-up finds the queue full arms
    ``TK_RETX`` for the present instead, and the fire runs the same walk.
    NACKs act on the ITT entry whose index, RSN and
-   attempt they echo. An RNR NACK of attempt 7 is handled like a CIE NACK,
-   with status ``ST_RETRY_EXHAUSTED``. Every ACK keeps its ``t1``,
-   ``rx_time`` and ``residence`` in the CC segment and sets ``has_sample``,
-   and an RNR NACK that is retried sends its rate event from that sample,
-   or none before the first ACK.
+   attempt they echo. A CIE NACK writes its status and code into the entry,
+   sets ``ITT_RESYNC_WAIT`` and queues the entry on ``rnr_q`` for its
+   resync. An RNR NACK of attempt 7 is handled like a CIE NACK, with status
+   ``ST_RETRY_EXHAUSTED``. Either NACK leaves its attempt as the retry
+   receipt, which frees every copy of the push, and its follow-up reports
+   the completion. Every ACK keeps its ``t1``, ``rx_time`` and
+   ``residence`` in the CC segment and sets ``has_sample``, and an RNR
+   NACK that is retried sends its rate event from that sample, or none
+   before the first ACK.
 
 ACK follow-up (``isz_loss``)
    Walk the send-order list from its head: free every descriptor the peer
    reports received (acknowledged for a retry or resync, or matched by the
    retry report), move a lost one to the retransmit list, and stop at the
-   first one that is neither, arming the retransmit timer for the moment it
-   becomes lost. Then call the completion walk and release. A resync past
-   the retransmit limit sets RECLAIMING and sends a reclaim request to
-   ``isz_txn``, which bumps the generation when its walk starts.
+   first one that is neither. Then call the completion walk and release. A
+   resync past the retransmit limit sets RECLAIMING and sends a reclaim
+   request to ``isz_txn``, which bumps the generation when its walk starts.
 
    Before the send-order walk, the unit steps along the retransmit list
    (up to eight entries) and frees each entry the peer reports received,
@@ -536,9 +539,18 @@ ACK follow-up (``isz_loss``)
    Until the first RTT sample (``rack_t1`` still zero) no packet is found
    lost by RACK, because none has been reported received.
 
-   The probe shares the ``TK_RETX`` timer. Its wait of
-   max(``probe_min_ns``, 2 × ``srtt``) runs from the later of the tail's
-   T1 and the end of the last sample (``rack_t1`` plus ``rack_rtt``). A
+   One ``TK_RETX`` timer serves four deadlines: the RACK loss time and the
+   timeout of the send-order head, the probe time and the lost-NACK time. A
+   walk that stops with packets in flight arms it for the earliest of those
+   that apply. The head's deadline is the earlier of its RACK loss time (T1
+   plus ``rack_rtt`` plus ``reorder_window_ns``, for a head sent before the
+   RACK time) and its T1 plus the backed-off timeout, or plus the base
+   timeout after a walk that freed a received packet. An order-held head is
+   due at the end of its hold.
+
+   The probe wait of max(``probe_min_ns``, 2 × ``srtt``) runs from the
+   later of the tail's T1 and the end of the last sample (``rack_t1`` plus
+   ``rack_rtt``). A
    walk that stops with packets in flight reads the tail descriptor for
    its T1 and its receipt, unless it stopped at the tail. It arms the
    timer for the probe time when that comes before the head's loss time
@@ -551,9 +563,9 @@ ACK follow-up (``isz_loss``)
 
    While the peer's acknowledged base trails its received base, the same
    timer is also armed for the lost-NACK time, ``last_ack_time`` plus
-   ``lost_nack_timeout_ns``, when that is earlier or nothing is in flight.
-   The receive processor sets ``last_ack_time`` when an ACK moves the
-   acknowledged base or when the base starts to trail. A fire past the
+   ``lost_nack_timeout_ns``, when that is earlier, and for that time alone
+   when nothing is in flight. The receive processor sets ``last_ack_time``
+   when an ACK moves the acknowledged base or when the base starts to trail. A fire past the
    lost-NACK time sets ``query_pending``, sets ``last_ack_time`` to the
    present, so the query repeats every ``lost_nack_timeout_ns``, and wakes
    the ACK class, which sends the query. The target answers a query by
@@ -561,11 +573,21 @@ ACK follow-up (``isz_loss``)
    and leaves the NACK cursor alone, or, with an empty list, by owing
    ``NK_NONE_PENDING`` and an ACK.
 
-   A walk that leaves packets on the retransmit list clears
-   ``retx_timer_armed`` even while the base trails, so the resend arms the
-   timer for its own timeout. That deadline replaces the lost-NACK time
-   until the next fire, which arms for the earlier of the two again, so a
-   query can be up to ``rto_min_ns`` late.
+   A send arms the timer too, because the walk cannot know the packets sent
+   after it. A send to an empty send-order list arms it for the earlier of
+   ``rto_min_ns`` and ``probe_min_ns`` after the send, which comes no later
+   than the packet's own timeout and probe time, and the walk at that time
+   works out the exact deadline. When ``retx_timer_armed`` is set, the base
+   trails and the lost-NACK time comes first, the send leaves the timer
+   alone, because the last walk armed it for that time. A send behind
+   packets in flight arms only while ``retx_timer_armed`` is clear, and then
+   for the present, so that a walk finds the new tail's probe time. Every
+   send sets the flag. A walk clears it when it stops with the tail reported
+   received (its deadline then holds no probe time), when it leaves only
+   the retransmit list (whose resends arm the timer), and when it leaves
+   nothing with the base level. The scheduler's check of the lost-NACK time
+   runs a cycle behind ``now``, so a lost-NACK time within a cycle of the
+   send's own deadline gives way to it.
 
    The timer port's view (``isz_loss_pkg::timer_view_t``) is CTL, SND, PEER
    and TXN. The walk keeps it in one working register. A grant that arrives
@@ -580,6 +602,12 @@ Completion walk (``isz_txn``)
    acknowledged, a pull whose data arrived, and any entry in
    ``ITT_COMPLETE``. Report each one that was not already reported
    (``ITT_REPORTED``), free it, and return a pull credit for a pull.
+   A push in ``ITT_RESYNC_WAIT`` is reported where the walk reaches it, but
+   it stays on the ITT list, because ``rnr_q`` still links through it. The
+   walk writes it ``ITT_RESYNC_REPORTED`` and stops there, and answers
+   ``isz_loss`` only once that write is accepted. The scheduler sends the
+   resync and writes the entry ``ITT_REPORTED``, which a later walk frees
+   without a report.
 
 ULP answer (``isz_txn``)
    Read the TTT entry named by the answer, drop it if its tag differs or it
@@ -624,7 +652,9 @@ Teardown and reclaim walk (``isz_txn``)
    ``EQ_RECLAIMED``. Each acquire then takes up to 8 entries off the ITT
    list, the TTT list, the send-order list and the retransmit list, in that
    order. An ITT entry not yet reported is completed with ``ST_TORN_DOWN``
-   or ``ST_RECLAIMED`` and freed, with a pull credit for a pull. A TTT
+   or ``ST_RECLAIMED`` and freed, with a pull credit for a pull. A teardown
+   completes an entry in ``ITT_RESYNC_WAIT`` or ``ITT_COMPLETE`` with its
+   own status and code instead, because its outcome came first. A TTT
    entry is written ``TTT_FREE`` and then freed. A descriptor is freed. A
    walk with entries left re-queues itself. Once the lists are empty, the
    walk cancels the four timers, clears the lists and flags in SND, RCV and

@@ -6,7 +6,7 @@ module isz_tx_build #(
     input  logic                                              clk,
     input  logic                                              rst_n,
     input  isz_pkg::time_t                                    now,
-    // Only the request reserve, rto_min_ns and retx_limit of params are read
+    // Only the request reserve, the loss timeouts and retx_limit of params are read
     // verilator lint_off UNUSEDSIGNAL
     input  isz_pkg::params_t                                  params,
     // verilator lint_on UNUSEDSIGNAL
@@ -254,6 +254,7 @@ module isz_tx_build #(
 
   // Data-class choice
   logic  rnr_time;
+  logic  rnr_resync;
   logic  rnr_due;
   logic  rnr_live;
   logic  rnr_discard;
@@ -272,8 +273,10 @@ module isz_tx_build #(
 
   // Wait for the due time of an RNR retry only
   assign rnr_time = t1_before_eq(build_rnr.dyn.due, now_low);
-  assign rnr_due = build_rnr.dyn.state == ITT_RESYNC_WAIT || rnr_time;
-  assign rnr_live = build_rnr.dyn.state == ITT_RNR_WAIT || build_rnr.dyn.state == ITT_RESYNC_WAIT;
+  assign rnr_resync = build_rnr.dyn.state == ITT_RESYNC_WAIT ||
+      build_rnr.dyn.state == ITT_RESYNC_REPORTED;
+  assign rnr_due = rnr_resync || rnr_time;
+  assign rnr_live = build_rnr.dyn.state == ITT_RNR_WAIT || rnr_resync;
   assign rnr_discard = plan.data_path == DATA_QUEUES && plan.rnr_read && !rnr_live;
   assign rnr_waiting = plan.data_path == DATA_QUEUES && plan.rnr_read && rnr_live && !rnr_due;
   assign candidate_idx = plan.candidate == CAND_PULL_REQ ? ctx.txn.pull_q.head : ctx.txn.push_q.head;
@@ -371,6 +374,32 @@ module isz_tx_build #(
     moved.next            = '0;
   end
 
+  // Arm the retransmit timer at a send. A send to an empty list arms the earlier of rto_min_ns and
+  // probe_min_ns, which the walk at that time refines, unless the lost-NACK time that the last
+  // walk armed comes first. Behind packets in flight it arms only when the last walk armed no
+  // probe, and then for now, so that a walk finds the probe time of the new tail.
+  logic [23:0] send_wait;
+  logic [23:0] nack_lead;
+  t1_t         nack_ref;
+  logic        trailing;
+  logic        nack_first;
+  logic        send_arm;
+
+  always_ff @(posedge clk) begin
+    send_wait <= params.rto_min_ns < params.probe_min_ns ? params.rto_min_ns : params.probe_min_ns;
+    nack_lead <= params.lost_nack_timeout_ns > send_wait ? params.lost_nack_timeout_ns - send_wait :
+        '0;
+    nack_ref <= now_low - t1_t'(nack_lead);
+  end
+
+  assign trailing = ctx.data_used != ctx.unreported;
+
+  // The reference lags now by a cycle, so a lost-NACK time within a cycle of the send's own
+  // deadline gives way to it
+  assign nack_first = t1_before_eq(ctx.snd.last_ack_time, nack_ref);
+  assign send_arm = ctx.snd.send_order.valid ? !ctx.snd.retx_timer_armed :
+      !(ctx.snd.retx_timer_armed && trailing && nack_first);
+
   // Put the decision together
   always_comb begin
     d              = '0;
@@ -381,7 +410,7 @@ module isz_tx_build #(
     d.paced        = plan.held;
     d.release_time = plan.release_time;
     d.interval     = plan.interval;
-    d.deadline_low = {1'b0, now_low} + (T1_W + 1)'(params.rto_min_ns);
+    d.deadline_low = {1'b0, now_low} + (ctx.snd.send_order.valid ? '0 : (T1_W + 1)'(send_wait));
     d.now_high     = now[TIME_W-1:T1_W];
     ack_more       = 1'b0;
     far_wait       = 1'b0;
@@ -488,7 +517,9 @@ module isz_tx_build #(
               d.itt_dyn.state   = ITT_SENT;
               d.itt_dyn.attempt = build_rnr.dyn.attempt + 1'b1;
             end else begin
-              d.itt_dyn.state        = ITT_COMPLETE;
+              // The completion walk frees an entry it has already reported without a second report
+              d.itt_dyn.state        = build_rnr.dyn.state == ITT_RESYNC_REPORTED ? ITT_REPORTED :
+                  ITT_COMPLETE;
               d.cnt[CNT_RESYNC_SENT] = 1'b1;
             end
           end else if (candidate_send) begin
@@ -528,7 +559,7 @@ module isz_tx_build #(
         d.link_write           = ctx.snd.send_order.valid;
         d.link_idx             = ctx.snd.send_order.tail;
         d.snd.send_order       = list_append(ctx.snd.send_order, d.entry_idx);
-        d.arm                  = !ctx.snd.retx_timer_armed;
+        d.arm                  = send_arm;
         d.snd.retx_timer_armed = 1'b1;
         d.cnt[CNT_TX_PACKETS]  = 1'b1;
       end

@@ -136,7 +136,6 @@ marked test whose harness does not build or whose simulation crashes still fails
 | loss recovery, read | Pull data on the retransmit list that the peer reports received is freed only after its resend, because the send-order walk frees its TTT entry, and a follow-up looks at no more than eight entries of the retransmit list. |
 | probe wakes | When the newest packet has reached `retx_limit`, loss recovery still marks a probe due every `probe_min_ns` and wakes the scheduler, which then sends nothing, so a connection that gives up costs a walk and an empty transmit event every probe interval until the retransmit timeout ends it. |
 | loss walk length | Since the tail-loss probe, every walk that stops with packets in flight reads the tail descriptor. In `test_psn_wrap_edge_loss` the pushes then left 1.2 to 1.7 us later than before, the data window no longer filled with the default 4 us reorder window (peak 121 of 128, where the earlier build had 180 ns to spare), and the test now sets an 8 us reorder window. Whether the longer walk or changed congestion-window results slow the stream was not traced. A connection counts as having an RTT sample when `rack_t1` is not zero, so a sample sent at time 0 is taken as none. |
-| lost-NACK query | While the peer's acknowledged base trails, a resend arms the shared retransmit timer for `rto_min_ns` after it leaves, and that deadline replaces the lost-NACK time until the timer fires. A NACK query can therefore come up to `rto_min_ns` late. No test measures the query time. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver, 282 of them in the last synthesis of the 256-connection build (Synthesis, Transport after grant passing, the probe and the release buffer). With those drivers disabled its worst slack is +47.64 ps, with no failing endpoint. That run left out the 2,048-connection build, which was not synthesized again. Hold, the BC corner and placed timing have not run on the transport. |
 | layout | `make pnr` has not laid out any unit to sign-off (see `syn/README.rst`). The registers fail global routing from local congestion, and the timer wheel and rate port were stopped in the detailed router. The rate-update engine, scheduler and context store have not run, nor have loss recovery, the three pools and the timer request merge, which joined the list later. The receive processor and the transaction sublayer (about 56,400 and 57,200 standard cells) are not laid out, because they are over the 40,000 cells that a layout takes here and have no smaller build or split. |
 | netlist test | Not built. No target simulates the synthesized 256-connection netlist, so it has not passed a top-level test, and no run from X in Icarus has checked that it leaves reset with every control output known. `make netlist` is the target that will run both. |
