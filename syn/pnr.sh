@@ -7,14 +7,16 @@ list=syn/$top.f
 [ -f "$list" ] || list=rtl/$top.f
 work=$PWD/build/pnr/$top
 logs=$work/logs/asap7/$top/base
+results=$work/results/asap7/$top/base
 reports=$work/reports/asap7/$top/base
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
 	SYNTH_TOP="$top" SYNTH_FILE_LIST="$PWD/$list" WORK_HOME="$work")
 mkdir -p "$work"
 
-# Run the flow up to the final report, without GDS
+# Run the flow up to the final report, without GDS. The final SDC, which the
+# check loads, is written only by the finish target, so ask for it by name.
 start=$SECONDS
-for step in synth floorplan place cts route "$logs/6_report.log"; do
+for step in synth floorplan place cts route "$logs/6_report.log" "$results/6_final.sdc"; do
 	echo "pnr: $top: ${step##*/}"
 	if ! /usr/bin/time -a -o "$work/time.log" -f "$step %e s %M kB" "${flow[@]}" "$step" >> "$work/flow.log" 2>&1; then
 		grep -E "^(ERROR|Error)|\[ERROR" "$work/flow.log" | tail -n 20
