@@ -104,7 +104,7 @@ configuration struct.
 | The same with one other connection pair busy: window, in flight, cwnd cases | 40 | up to 116, 112 and 139 | `make test` (dv/top/test_targets.py) |
 | Pull data through the receive processor | one per cycle at peak | 64 in 64 cycles | `make test` (dv/unit/rx_proc) |
 | Standard cells of the 256-connection build | 400,000, and 60,000 per unit | about 350,400 and 990 macros (context store 62,186, scheduler 59,436 synthesized on its own, transaction sublayer 57,151, receive processor 56,385, every other unit under 33,000) | `make synth` |
-| Layout of the 256-connection units | every net routed, no DRC violation, no negative slack at WC and BC | not met, see `syn/README.rst`. The timer wheel passes, with every net routed, no DRC violation and a worst slack of +31.20 ps (hold at BC). The registers fail global routing, the rate port did not finish routing, the other units in the list have not run, and the receive processor and transaction sublayer are not laid out. | `make pnr` |
+| Layout of the 256-connection units | every net routed, no DRC violation, no negative slack at WC and BC | not met, see `syn/README.rst`. The timer wheel passes, with every net routed, no DRC violation and a worst slack of +31.20 ps (hold at BC). The descriptor pool fails hold repair in the clock-tree step, the registers fail global routing, the rate port did not finish routing, the other units in the list have not run, and the receive processor and transaction sublayer are not laid out. | `make pnr` |
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 82 s | `make model` |
 | Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port, a passing port and views, 3 acquires per run | no error, bounded grant | 1,566,330 states, 20 s on a loaded machine, every grant within 15 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs | `make formal` |
@@ -137,7 +137,7 @@ module and do not fail `make test`.
 | loss walk length | Since the tail-loss probe, every walk that stops with packets in flight reads the tail descriptor. In `test_psn_wrap_edge_loss` the pushes then left 1.2 to 1.7 us later than before, the data window no longer filled with the default 4 us reorder window (peak 121 of 128, where the earlier build had 180 ns to spare), and the test now sets an 8 us reorder window. Whether the longer walk or changed congestion-window results slow the stream was not traced. A connection counts as having an RTT sample when `rack_t1` is not zero, so a sample sent at time 0 is taken as none. |
 | lost-NACK query | While the peer's acknowledged base trails, a resend arms the shared retransmit timer for `rto_min_ns` after it leaves, and that deadline replaces the lost-NACK time until the timer fires. A NACK query can therefore come up to `rto_min_ns` late. No test measures the query time. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver, 282 of them in the last synthesis of the 256-connection build (Synthesis, Transport after grant passing, the probe and the release buffer). With those drivers disabled its worst slack is +47.64 ps, with no failing endpoint. That run left out the 2,048-connection build, which was not synthesized again. Hold, the BC corner and placed timing have not run on the transport. |
-| layout | `make pnr` passes for the timer wheel only (see `syn/README.rst`), with every net routed, no DRC violation, setup slack +479.28 ps at WC and +1,476.99 ps at BC, and hold slack +78.51 and +31.20 ps. The registers fail global routing from local congestion, and the rate port was stopped in the detailed router. The rate-update engine, scheduler and context store have not run, nor have loss recovery, the three pools and the timer request merge, which joined the list later. The receive processor and the transaction sublayer (about 56,400 and 57,200 standard cells) are not laid out, because they are over the 40,000 cells that a layout takes here and have no smaller build or split. |
+| layout | `make pnr` passes for the timer wheel only (see `syn/README.rst`), with every net routed, no DRC violation, setup slack +479.28 ps at WC and +1,476.99 ps at BC, and hold slack +78.51 and +31.20 ps. The descriptor pool fails in the clock-tree step, where hold repair reaches its buffer limit with a worst hold slack of -283.59 ps on a register that takes write data straight from the ports. The registers fail global routing from local congestion, and the rate port was stopped in the detailed router. The rate-update engine, scheduler and context store have not run, nor have loss recovery, the ITT and TTT pools and the timer request merge, which joined the list later. The receive processor and the transaction sublayer (about 56,400 and 57,200 standard cells) are not laid out, because they are over the 40,000 cells that a layout takes here and have no smaller build or split. |
 | netlist test | Not built. No target simulates the synthesized 256-connection netlist, so it has not passed a top-level test, and no run from X in Icarus has checked that it leaves reset with every control output known. `make netlist` is the target that will run both. |
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot, with re-arms at about one per 4 cycles. At 2,944 in a level-1 slot the cascade falls behind (329 ns late). Its SRAM is about 0.78 Mbit against the plan's 0.6. |
 | grant order | Grants to the transmit port pass its older acquires of held connections and carry the lock slot (finding 2 of the review of the area change, `grant_passes_held` in `dv/unit/ctx_store`). The other five ports still grant in their request order, because the receive processor and the other clients take grants in slot order. The rate port acquires 6 cycles after a result arrives, a figure read from the RTL, and the gap between the wake and the transmit acquire was not measured. |
