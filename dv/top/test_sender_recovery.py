@@ -1002,27 +1002,6 @@ async def test_nack_rate_before_first_ack(dut):
 
 # Known issues: these fail on the design as it stands
 KNOWN_ISSUES = {
-    "test_cie_nack_after_back": "a CIE NACK for a push reported received leaves it without a "
-        "completion for 13.5 us, and its resync is sent once and never resent",
-    "test_cie_nack_after_back_lost_nack": "with a lost-NACK timeout of 8,000 ns a CIE NACK "
-        "after a BACK completes the push only about 8 us after the BACK, and the resync is not "
-        "resent before it",
-    "test_cie_nack_unreported": "a CIE NACK for an unreported push completes it 1,528 cycles "
-        "later at the retransmit timeout, and the push is resent twice after the NACK",
-    "test_cie_nack_retry_limit": "with RETX_LIMIT 1 a CIE NACK is followed by EQ_RETRY_LIMIT "
-        "and a second EQ_RESYNC_SENT for the push, which had completed with CIE",
-    "test_cie_nack_on_rnr_retry": "a CIE NACK for an RNR retry leaves the push without a "
-        "completion for 24 us, and its resync is sent once and never resent",
-    "test_rnr_nack_of_attempt_7": "an RNR NACK of attempt 7 leaves the push without a "
-        "completion for 13.5 us, and its resync is sent once and never resent",
-    "test_teardown_after_cie_nack": "a teardown up to 1,000 cycles after a counted CIE NACK "
-        "completes the push TORN_DOWN with code 0, against CIE with the NACK's code",
-    "test_probe_after_send": "two unanswered pushes are not probed within 7.5 us with PROBE_MIN "
-        "3,000 ns after an RTT sample, nor within 13.5 us with 6,000 ns and no RTT sample",
-    "test_timeout_behind_reorder_window": "a push behind a reported one is resent 12,735 ns after "
-        "it left, after the reorder window, against RTO_MIN 2,500 ns",
-    "test_timeout_behind_lost_nack_time": "a push sent while the acknowledged base trails is "
-        "resent 19,353 ns after it left, at the lost-NACK time, against RTO_MIN 4,000 ns",
     "test_eack_frees_behind_head": "pushes reported received behind an unreported push or pull "
         "request keep their descriptors (DESC_LEVEL 1,017 for 7 pushes, against 1,023)",
     "test_two_retry_receipts": "retry receipts for two PSNs in consecutive ACKs leave two "
