@@ -23,7 +23,7 @@ from model.wire import Sent  # noqa: E402
 
 from env.bench import FLAG_TX_VALID  # noqa: E402
 from env.environment import Environment  # noqa: E402
-from env.harness import run_harness  # noqa: E402
+from env.harness import known_issue, run_harness  # noqa: E402
 from env.regbus import DEFAULT_CWND, DEFAULT_TARGET  # noqa: E402
 from test_lossy import Peer  # noqa: E402
 from test_top import CFG  # noqa: E402
@@ -530,10 +530,7 @@ KNOWN_ISSUES = {}
 
 
 def known(name):
-    if name in KNOWN_ISSUES:
-        return pytest.param(name, marks=pytest.mark.xfail(
-            strict=False, raises=AssertionError, reason=KNOWN_ISSUES[name]))
-    return name
+    return known_issue(KNOWN_ISSUES, name)
 
 
 TESTS = [known(name) for name in [

@@ -17,7 +17,7 @@ from model import layouts as lay  # noqa: E402
 from model import registers as reg  # noqa: E402
 
 from env.environment import Environment  # noqa: E402
-from env.harness import run_harness  # noqa: E402
+from env.harness import known_issue, run_harness  # noqa: E402
 from env.network import Impairments  # noqa: E402
 from test_review import HOLD, RxWatch, Shaper, UlpHold, status_of, txns_of  # noqa: E402
 from test_targets import FastPeer, connect_peer_flows  # noqa: E402
@@ -836,10 +836,7 @@ KNOWN_ISSUES = {
 
 
 def known(name):
-    if name in KNOWN_ISSUES:
-        return pytest.param(name, marks=pytest.mark.xfail(
-            strict=False, raises=AssertionError, reason=KNOWN_ISSUES[name]))
-    return name
+    return known_issue(KNOWN_ISSUES, name)
 
 
 FINDING_TESTS = [known(name) for name in [

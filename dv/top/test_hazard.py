@@ -20,7 +20,7 @@ from model import registers as reg  # noqa: E402
 
 from env.bench import FLAG_RX_READY  # noqa: E402
 from env.environment import Environment  # noqa: E402
-from env.harness import run_harness  # noqa: E402
+from env.harness import known_issue, run_harness  # noqa: E402
 from env.network import Impairments  # noqa: E402
 from env.regbus import OKAY  # noqa: E402
 from test_top import CFG, peer_of  # noqa: E402
@@ -1003,10 +1003,7 @@ KNOWN_ISSUES = {
 
 
 def known(name):
-    if name in KNOWN_ISSUES:
-        return pytest.param(name, marks=pytest.mark.xfail(
-            strict=False, raises=AssertionError, reason=KNOWN_ISSUES[name]))
-    return name
+    return known_issue(KNOWN_ISSUES, name)
 
 
 # The thrash runs at 256 connections too, which reproduces its failures in a minute

@@ -20,6 +20,7 @@ from model.transport import Delivery, Transaction  # noqa: E402
 
 from env.agents import make_packet  # noqa: E402
 from env.environment import Environment  # noqa: E402
+from env.harness import known_issue  # noqa: E402
 from env.network import Impairments  # noqa: E402
 from test_top import CFG, connection_pairs, mixed_policy, peer_of, queue_random  # noqa: E402
 
@@ -979,10 +980,7 @@ KNOWN_ISSUES = {}
 
 
 def known(name):
-    if name in KNOWN_ISSUES:
-        return pytest.param(name, marks=pytest.mark.xfail(
-            strict=False, raises=AssertionError, reason=KNOWN_ISSUES[name]))
-    return name
+    return known_issue(KNOWN_ISSUES, name)
 
 
 PAIR_TESTS = [

@@ -18,6 +18,7 @@ from model import layouts as lay  # noqa: E402
 from model import registers as reg  # noqa: E402
 
 from env.environment import Environment  # noqa: E402
+from env.harness import known_issue  # noqa: E402
 from env.network import Impairments  # noqa: E402
 from test_top import CFG, connection_pairs, peer_of, queue_random, top_sources  # noqa: E402
 
@@ -294,10 +295,7 @@ KNOWN_ISSUES = {}
 
 
 def known(name):
-    if name in KNOWN_ISSUES:
-        return pytest.param(name, marks=pytest.mark.xfail(
-            strict=False, raises=AssertionError, reason=KNOWN_ISSUES[name]))
-    return name
+    return known_issue(KNOWN_ISSUES, name)
 
 
 RECLAIM_TESTS = [known(name) for name in [

@@ -23,6 +23,7 @@ from model.wire import Sent, parse  # noqa: E402
 
 from env.bench import FLAG_DLV_VALID, FLAG_RSP_READY  # noqa: E402
 from env.environment import Environment, InitWatcher  # noqa: E402
+from env.harness import known_issue  # noqa: E402
 from env.regbus import OKAY, SLVERR  # noqa: E402
 
 # Keep the AXI library's deprecation notices out of the log
@@ -1341,17 +1342,12 @@ KNOWN_ISSUES = {}
 
 
 def known(name):
-    if name in KNOWN_ISSUES:
-        return pytest.param(name, marks=pytest.mark.xfail(
-            strict=False, raises=AssertionError, reason=KNOWN_ISSUES[name]))
-    return name
+    return known_issue(KNOWN_ISSUES, name)
 
 
 def known_seed(seed):
-    if seed not in KNOWN_SEEDS:
-        return seed
-    return pytest.param(seed, marks=pytest.mark.xfail(
-        strict=False, raises=AssertionError, reason=KNOWN_ISSUES["test_random_start"]))
+    table = KNOWN_ISSUES if seed in KNOWN_SEEDS else {}
+    return known_issue(table, seed, "test_random_start")
 
 
 def test_regs_header():

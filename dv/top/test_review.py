@@ -18,7 +18,7 @@ from model import registers as reg  # noqa: E402
 from model.rue_ref import ONE_PACKET  # noqa: E402
 
 from env.environment import Environment  # noqa: E402
-from env.harness import run_harness  # noqa: E402
+from env.harness import known_issue, run_harness  # noqa: E402
 from test_top import CFG, connection_pairs, peer_of, queue_random  # noqa: E402
 
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
@@ -757,10 +757,7 @@ KNOWN_ISSUES = {
 
 
 def known(name):
-    if name in KNOWN_ISSUES:
-        return pytest.param(name, marks=pytest.mark.xfail(
-            strict=False, raises=AssertionError, reason=KNOWN_ISSUES[name]))
-    return name
+    return known_issue(KNOWN_ISSUES, name)
 
 
 REVIEW_TESTS = [known(name) for name in [

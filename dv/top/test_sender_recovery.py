@@ -19,7 +19,7 @@ from model.transport import Delivery  # noqa: E402
 
 from env.agents import make_packet  # noqa: E402
 from env.environment import START_NS, Environment  # noqa: E402
-from env.harness import run_harness  # noqa: E402
+from env.harness import known_issue, run_harness  # noqa: E402
 from test_findings import FREE_MARGIN, TxWatch, set_params  # noqa: E402
 from test_lossy import Peer  # noqa: E402
 from test_review import RxWatch, wait_state, wait_until  # noqa: E402
@@ -1010,10 +1010,7 @@ KNOWN_ISSUES = {
 
 
 def known(name):
-    if name in KNOWN_ISSUES:
-        return pytest.param(name, marks=pytest.mark.xfail(
-            strict=False, raises=AssertionError, reason=KNOWN_ISSUES[name]))
-    return name
+    return known_issue(KNOWN_ISSUES, name)
 
 
 TESTS = [

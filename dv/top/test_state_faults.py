@@ -20,7 +20,7 @@ from model import rue_ref  # noqa: E402
 from model.wire import parse  # noqa: E402
 
 from env.bench import FLAG_DLV_VALID, FLAG_RSP_READY  # noqa: E402
-from env.harness import run_harness  # noqa: E402
+from env.harness import known_issue, run_harness  # noqa: E402
 from env.regbus import OKAY  # noqa: E402
 from test_acks_pacing import (ONE_PACKET, acks_of, connect, finish, sent_of, start,  # noqa: E402
                               wait_until)
@@ -478,10 +478,7 @@ KNOWN_ISSUES = {}
 
 
 def known(name):
-    if name in KNOWN_ISSUES:
-        return pytest.param(name, marks=pytest.mark.xfail(
-            strict=False, raises=AssertionError, reason=KNOWN_ISSUES[name]))
-    return name
+    return known_issue(KNOWN_ISSUES, name)
 
 
 TESTS = [known(name) for name in [

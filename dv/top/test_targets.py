@@ -27,6 +27,7 @@ from model.wire import parse  # noqa: E402
 
 from env.agents import PacketSource  # noqa: E402
 from env.environment import Environment  # noqa: E402
+from env.harness import known_issue  # noqa: E402
 from env.regbus import DEFAULT_CWND, DEFAULT_TARGET  # noqa: E402
 
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
@@ -673,10 +674,7 @@ KNOWN_ISSUES = {
 
 
 def known(name):
-    if name in KNOWN_ISSUES:
-        return pytest.param(name, marks=pytest.mark.xfail(
-            strict=False, raises=AssertionError, reason=KNOWN_ISSUES[name]))
-    return name
+    return known_issue(KNOWN_ISSUES, name)
 
 
 TARGET_TESTS = [known(name) for name in [

@@ -20,7 +20,7 @@ from model import registers as reg  # noqa: E402
 from model.wire import parse  # noqa: E402
 
 from env.environment import Environment  # noqa: E402
-from env.harness import top_sources  # noqa: E402,F401
+from env.harness import known_issue, top_sources  # noqa: E402,F401
 from env.regbus import OKAY, SLVERR  # noqa: E402
 
 # Keep the AXI library's deprecation notices out of the log
@@ -692,11 +692,7 @@ KNOWN_ISSUES = {}
 
 
 def known(name):
-    """Wrap a test name with its known-issue mark, if it has one."""
-    if name in KNOWN_ISSUES:
-        return pytest.param(name, marks=pytest.mark.xfail(
-            strict=False, raises=AssertionError, reason=KNOWN_ISSUES[name]))
-    return name
+    return known_issue(KNOWN_ISSUES, name)
 
 
 PAIR_TESTS = [known(name) for name in [

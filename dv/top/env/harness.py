@@ -3,6 +3,8 @@
 import fcntl
 from pathlib import Path
 
+import pytest
+
 TOP_DIR = Path(__file__).resolve().parents[1]
 
 
@@ -47,3 +49,15 @@ def run_harness(test_module, toplevel, build_name, testcase, conns, full_size=Fa
             test_dir=str(TOP_DIR),
             extra_env={"ISZ_CONNS": str(conns)},
         )
+
+
+def known_issue(table, name, reason_key=None):
+    """Mark a case of a module's known-issue table as an expected failure of its checks.
+
+    The mark covers a failed check only, so a build error or a crash of the case still fails.
+    """
+    key = name if reason_key is None else reason_key
+    if key not in table:
+        return name
+    return pytest.param(name, marks=pytest.mark.xfail(strict=False, raises=AssertionError,
+                                                      reason=table[key]))
