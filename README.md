@@ -132,12 +132,17 @@ marked test whose harness does not build or whose simulation crashes still fails
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
 | cache thrash | `test_cache_thrash_no_probe` (`dv/top/test_hazard.py`) failed at 256 connections, and passed at both sizes in the last CI run, after the transmit port's grants began to pass, which moved the packet timing. It stays listed, because the failure returns whenever the network swaps two pull requests as follows. The network swaps two pull requests of the ordered connection b:20 while an earlier push is still on its way, so A holds the later request and refuses the earlier one with `NK_ORDER_WAIT`. As specified, B resends the refused copy `rto_min_ns` after the NACK, and the test sets that to 1 ms, so the pulls wait past the 41,000-cycle watchdog and the resend fails the check that nothing is resent. With the watchdog raised past 1 ms the run ends at cycle 428,457 with that one resend, and every other check passes. The RTL follows the specification here (`test_order_wait_pull_hold` checks the refusal and the hold), and the test's expectation is still open. |
 | timer arms | Every timer request carries an order stamp taken when it is queued, and the wheel takes the oldest of its four sources first, so an arm and a cancel of one timer reach it in the order of the locks they were decided under (`dv/unit/timer_wheel` `test_arm_order`). That each unit queues its request before it releases its lock was checked by reading the RTL, not by an assertion, and the order test models the four queues rather than the real units. An immediate arm can still be pushed back by an arm for a later deadline decided under a later lock, which delays the walk to that deadline. The stamp merge and the two-bit pool-wait membership have not been synthesized or timed. |
-| RNR retry receipt | Found by reading the RTL: a receipt overwritten by another PSN's before loss recovery reaches an attempt-n descriptor leaves that descriptor to be resent until the peer reports the PSN acknowledged, and an order-wait NACK for a copy already on the retransmit list does not hold it. `test_rnr_receipts_of_two_psns_second_retry_lost` (`dv/top/test_findings.py`) answers two PSNs with RNR 11 cycles apart and loses the second retry on 7 connections, and passes, so the exact interleaving has not been reached in simulation. |
+| RNR retry receipt | `test_two_retry_receipts` (`dv/top/test_sender_recovery.py`) fails: the peer's retry receipt is one slot of the context, so a receipt for a second PSN that arrives before loss recovery reaches the first retry overwrites it. That retry's descriptor then stays taken until the peer reports the PSN acknowledged, and the retry is resent (`DESC_LEVEL` 1,022 against 1,024, the second retry resent twice). Found by reading the RTL, an order-wait NACK for a copy already on the retransmit list does not hold it. |
+| descriptor frees | `test_eack_frees_behind_head` (`dv/top/test_sender_recovery.py`) fails: the ACK follow-up frees descriptors from the head of the send-order list only, and stops at the first one that is neither reported nor found lost. Descriptors that the peer reports received behind it stay taken until the head moves (`DESC_LEVEL` 1,017 for 7 pushes against 1,023), so a head held by an order-wait NACK or a slow target ULP keeps up to a window of descriptors from other connections. |
 | loss recovery, read | Pull data on the retransmit list that the peer reports received is freed only after its resend, because the send-order walk frees its TTT entry, and a follow-up looks at no more than eight entries of the retransmit list. |
 | probe wakes | When the newest packet has reached `retx_limit`, loss recovery still marks a probe due every `probe_min_ns` and wakes the scheduler, which then sends nothing, so a connection that gives up costs a walk and an empty transmit event every probe interval until the retransmit timeout ends it. |
 | loss walk length | Since the tail-loss probe, every walk that stops with packets in flight reads the tail descriptor. In `test_psn_wrap_edge_loss` the pushes then left 1.2 to 1.7 us later than before, the data window no longer filled with the default 4 us reorder window (peak 121 of 128, where the earlier build had 180 ns to spare), and the test now sets an 8 us reorder window. Whether the longer walk or changed congestion-window results slow the stream was not traced. A connection counts as having an RTT sample when `rack_t1` is not zero, so a sample sent at time 0 is taken as none. |
+| CIE NACK | A push copy already chosen for a resend can still leave once if its transmit event runs in the few cycles before the follow-up of the CIE NACK. A reclaim reports `ST_RECLAIMED` for a push whose CIE status was decided but not yet reported, as the specification says, while a teardown reports the CIE status. A send behind packets in flight, after a walk that found the tail reported received, arms the retransmit timer for the present, which costs one extra walk each time. The bound of 500 ns on a late resend, probe or query in Loss recovery comes from the 70 to 140 ns seen in tests, not from a worst-case count. The new compares in the scheduler's build stage and in loss recovery have not been synthesized. |
+| ACK build | An ACK-class packet built just before the transmit stream stalls waits out the stall, because a header offered on the stream cannot change. While an ACK is owed and the stream stalls, no data event starts, so the output queue no longer fills during a stall. Unpaced data packets take their T1 when they are built, so their T1 leaves out any wait behind a stalled stream. The residence subtraction in front of the stream register has not been timed. |
+| pacing rules | A connection whose pacing time is less than 24.576 us ahead waits in its calendar slot and ignores wakes, so after a teardown and a new set-up within one interval its first push waits for that slot. The mark of a header in the release buffer does not check the generation, so the data of a new set-up can wait about 100 ns for an old header. Connections paced beyond the calendar are woken by a sweep every 16.384 us, whose load was not measured. The two per-connection flag arrays that this added to the rate table (2,048 bits each at 2,048 connections) are flops, against the rule that an indexed array over 1,024 bits sits in a RAM macro, and have not been synthesized. The far mark changes the scheduler's design and has not had a design review. |
+| tags and counters | After power-up the TTT tag RAM holds unknown values and the init sweep steps them, so a gate-level run from X would deliver unknown tags, and a netlist test that answers deliveries needs that RAM preloaded. A drop or stale-timer event that the counter carry holds back can land a few cycles after a counter clear. When the NACK list empties between a NACK query and its answer, `NK_NONE_PENDING` is sent with no ACK owed for it. A NACK that arrives while an ACK sample waits for its retriggered rate event turns the stored sample into a NACK sample, so the increase of that ACK is lost. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver, 282 of them in the last synthesis of the 256-connection build (Synthesis, Transport after grant passing, the probe and the release buffer). With those drivers disabled its worst slack is +47.64 ps, with no failing endpoint. That run left out the 2,048-connection build, which was not synthesized again. Hold, the BC corner and placed timing have not run on the transport. |
-| layout | `make pnr` passes for the timer wheel only (see `syn/README.rst`), with every net routed, no DRC violation, setup slack +479.28 ps at WC and +1,476.99 ps at BC, and hold slack +78.51 and +31.20 ps. The descriptor pool fails in the clock-tree step, where hold repair reaches its buffer limit with a worst hold slack of -283.59 ps on a register that takes write data straight from the ports. The registers fail global routing from local congestion, and the rate port was stopped in the detailed router. The rate-update engine, scheduler and context store have not run, nor have loss recovery, the ITT and TTT pools and the timer request merge, which joined the list later. The receive processor and the transaction sublayer (about 56,400 and 57,200 standard cells) are not laid out, because they are over the 40,000 cells that a layout takes here and have no smaller build or split. |
+| layout | `make pnr` passes for the timer wheel only (see `syn/README.rst`), with every net routed, no DRC violation, setup slack +479.28 ps at WC and +1,476.99 ps at BC, and hold slack +78.51 and +31.20 ps. The descriptor pool fails in the clock-tree step, where hold repair reaches its buffer limit with a worst hold slack of -283.59 ps on a register that takes write data straight from the ports. The registers fail global routing from local congestion, and the rate port was stopped in the detailed router. The rate-update engine, scheduler and context store have not run, nor have loss recovery, the ITT and TTT pools and the timer request merge, which joined the list later. The receive processor and the transaction sublayer (about 56,400 and 57,200 standard cells) are not laid out, because they are over the 40,000 cells that a layout takes here and have no smaller build or split. Each unit is laid out with its inputs 50 ps after an ideal clock edge, while its clock tree delays its flops by 100 to 360 ps, so a unit that registers its inputs without logic in front needs hold buffers on every input bit. That is why the descriptor pool fails, and the ITT and TTT pools are likely to fail the same way. The scheduler and the context store stay in the list, although both are over 40,000 cells. |
 | netlist test | Not built. No target simulates the synthesized 256-connection netlist, so it has not passed a top-level test, and no run from X in Icarus has checked that it leaves reset with every control output known. `make netlist` is the target that will run both. |
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot, with re-arms at about one per 4 cycles. At 2,944 in a level-1 slot the cascade falls behind (329 ns late). Its SRAM is about 0.78 Mbit against the plan's 0.6. |
 | grant order | Grants to the transmit port pass its older acquires of held connections and carry the lock slot (finding 2 of the review of the area change, `grant_passes_held` in `dv/unit/ctx_store`). The other five ports still grant in their request order, because the receive processor and the other clients take grants in slot order. The rate port acquires 6 cycles after a result arrives, a figure read from the RTL, and the gap between the wake and the transmit acquire was not measured. |
