@@ -228,6 +228,33 @@ async def close_psn(env, rx, peer, psn, echo_t1, text):
                         f"{[c for _, c in late]} after the peer acknowledged it at cycle {cycle}")
 
 
+async def check_push_ended(env, rx, peer, push, txn, taken, rto, fallback_t1, text,
+                           from_resync=True):
+    """Check a push that a NACK ended: its completion, the resends of its resync, no copy of the
+    push after the NACK and only the resync holding a descriptor. Then close the PSN and end.
+
+    The resends are timed from the first resync, or from fallback_t1 without one or when
+    from_resync is false."""
+    conn, psn, rsn = push
+    status, code, _ = txn.expected
+    check_prompt_completion(env, txn, taken, status, code, text)
+    resyncs = sent(env, conn, lay.PT_RESYNC, psn)
+    check_resync_resends(env, resyncs, taken, rto,
+                         resyncs[0][0].header.t1 if from_resync and resyncs else fallback_t1,
+                         text)
+    again = sent(env, conn, lay.PT_PUSH, psn, after=taken + FREE_MARGIN)
+    env.model.check(not again, f"{text}: push copies (attempt, cycle) "
+                    f"{[(p.header.attempt, c) for p, c in again]} sent after the NACK at cycle "
+                    f"{taken}")
+    await check_only_resync_held(env, text)
+    env.model.assert_clean()
+
+    # Close the PSN, then check the error queue and counters
+    await close_psn(env, rx, peer, psn, resyncs[-1][0].header.t1, text)
+    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, psn, rsn)], text)
+    await end_checks(env)
+
+
 async def cie_nack(dut, seed, reported, conn, rto=4000, lost_nack=PARAM_MAX):
     env, rx = await start(dut, seed)
     await set_params(env, rto_min=rto, probe_min=PARAM_MAX, lost_nack_timeout=lost_nack,
@@ -249,21 +276,8 @@ async def cie_nack(dut, seed, reported, conn, rto=4000, lost_nack=PARAM_MAX):
     watch_ns = 13_500 if reported else 25_000
     await wait_cycles(env, int(watch_ns / CYCLE_NS))
     text = "CIE NACK after a BACK" if reported else "CIE NACK of an unreported push"
-    check_prompt_completion(env, txn, taken, lay.ST_CIE, 77, text)
-    resyncs = sent(env, conn, lay.PT_RESYNC, psn)
-    check_resync_resends(env, resyncs, taken, rto,
-                         resyncs[0][0].header.t1 if reported and resyncs else first.header.t1,
-                         text)
-    again = sent(env, conn, lay.PT_PUSH, psn, after=taken + FREE_MARGIN)
-    env.model.check(not again, f"{text}: push of PSN {psn} resent at cycles "
-                    f"{[c for _, c in again]} after the NACK ended it at cycle {taken}")
-    await check_only_resync_held(env, text)
-    env.model.assert_clean()
-
-    # Close the PSN, then check the error queue and counters
-    await close_psn(env, rx, peer, psn, resyncs[-1][0].header.t1, text)
-    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, psn, first.header.rsn)], text)
-    await end_checks(env)
+    await check_push_ended(env, rx, peer, (conn, psn, first.header.rsn), txn, taken, rto,
+                           first.header.t1, text, from_resync=reported)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -354,19 +368,8 @@ async def test_cie_nack_on_rnr_retry(dut):
                              "CIE NACK of attempt 1, code 9")
     await wait_cycles(env, int(24_000 / CYCLE_NS))
     text = "CIE NACK of an RNR retry"
-    check_prompt_completion(env, txn, taken, lay.ST_CIE, 9, text)
-    resyncs = sent(env, conn, lay.PT_RESYNC, psn)
-    check_resync_resends(env, resyncs, taken, rto, resyncs[0][0].header.t1 if resyncs else 0, text)
-    again = sent(env, conn, lay.PT_PUSH, psn, after=taken + FREE_MARGIN)
-    env.model.check(not again, f"{text}: push copies (attempt, cycle) "
-                    f"{[(p.header.attempt, c) for p, c in again]} sent after the NACK at cycle "
-                    f"{taken}")
-    await check_only_resync_held(env, text)
-    env.model.assert_clean()
-
-    await close_psn(env, rx, peer, psn, resyncs[-1][0].header.t1, text)
-    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, psn, first.header.rsn)], text)
-    await end_checks(env)
+    await check_push_ended(env, rx, peer, (conn, psn, first.header.rsn), txn, taken, rto, 0,
+                           text)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -404,19 +407,8 @@ async def test_rnr_nack_of_attempt_7(dut):
                              f"RNR NACK of attempt {lay.RNR_RETRY_LIMIT}")
     await wait_cycles(env, int(13_500 / CYCLE_NS))
     text = "RNR NACK of attempt 7"
-    check_prompt_completion(env, txn, taken, lay.ST_RETRY_EXHAUSTED, 0, text)
-    resyncs = sent(env, conn, lay.PT_RESYNC, psn)
-    check_resync_resends(env, resyncs, taken, rto, resyncs[0][0].header.t1 if resyncs else 0, text)
-    again = sent(env, conn, lay.PT_PUSH, psn, after=taken + FREE_MARGIN)
-    env.model.check(not again, f"{text}: push copies (attempt, cycle) "
-                    f"{[(p.header.attempt, c) for p, c in again]} sent after the NACK at cycle "
-                    f"{taken}")
-    await check_only_resync_held(env, text)
-    env.model.assert_clean()
-
-    await close_psn(env, rx, peer, psn, resyncs[-1][0].header.t1, text)
-    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, psn, first.header.rsn)], text)
-    await end_checks(env)
+    await check_push_ended(env, rx, peer, (conn, psn, first.header.rsn), txn, taken, rto, 0,
+                           text)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
