@@ -842,16 +842,33 @@ def check_interval(env, bounds, reference, text):
                     f"{reference} ns")
 
 
-async def nack_rate(dut, seed, start_ns):
-    env, rx = await start(dut, seed, start_ns)
+async def rate_connection(env, conn):
+    """Set the rate parameters of the rate cases and set up a connection of half a packet."""
     await set_params(env, rto_min=PARAM_MAX, probe_min=PARAM_MAX, lost_nack_timeout=PARAM_MAX,
                      reorder_window=PARAM_MAX)
     bus = env.regs["u"]
     await bus.write_ok(reg.RUE_INCREASE, RATE.max_decrease << 16 | RATE.additive_increase)
     await bus.write_ok(reg.RUE_GAIN, RATE.endpoint_gain << 16 | RATE.fabric_gain)
     await bus.write_ok(reg.RUE_FLAGS, RATE.once_per_rtt)
-    conn = 60
     peer = await connect(env, conn, cwnd=HALF_PACKET, fabric=TARGET_MAX, endpoint=TARGET_MAX)
+    return bus, peer
+
+
+async def tear_down_when_idle(env, bus, conn):
+    """Tear the connection down once the initiator has nothing open, then run the end checks."""
+    while not env.initiator("u").idle():
+        await wait_cycles(env, 10)
+    env.model.tearing_down("u", conn)
+    await bus.tear_down(conn)
+    await wait_state(env, "u", conn, lay.CONN_IDLE)
+    env.model.tear_down("u", conn)
+    await end_checks(env)
+
+
+async def nack_rate(dut, seed, start_ns):
+    env, rx = await start(dut, seed, start_ns)
+    conn = 60
+    bus, peer = await rate_connection(env, conn)
     cocotb.log.info("NIC time %#x, bit 31 %s", env.loop.now_ns() % lay.TIME_MOD,
                     "set" if env.loop.now_ns() >> 31 & 1 else "clear")
 
@@ -904,13 +921,7 @@ async def nack_rate(dut, seed, start_ns):
     env.model.assert_clean()
 
     # Tear the connection down before the retry is due
-    while not env.initiator("u").idle():
-        await wait_cycles(env, 10)
-    env.model.tearing_down("u", conn)
-    await bus.tear_down(conn)
-    await wait_state(env, "u", conn, lay.CONN_IDLE)
-    env.model.tear_down("u", conn)
-    await end_checks(env)
+    await tear_down_when_idle(env, bus, conn)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -931,14 +942,8 @@ async def test_nack_rate_before_first_ack(dut):
     """An RNR NACK before the connection's first ACK makes no rate event, so the first ACK alone
     sets the pacing interval."""
     env, rx = await start(dut, 6403, 1 << 29)
-    await set_params(env, rto_min=PARAM_MAX, probe_min=PARAM_MAX, lost_nack_timeout=PARAM_MAX,
-                     reorder_window=PARAM_MAX)
-    bus = env.regs["u"]
-    await bus.write_ok(reg.RUE_INCREASE, RATE.max_decrease << 16 | RATE.additive_increase)
-    await bus.write_ok(reg.RUE_GAIN, RATE.endpoint_gain << 16 | RATE.fabric_gain)
-    await bus.write_ok(reg.RUE_FLAGS, RATE.once_per_rtt)
     conn = 61
-    peer = await connect(env, conn, cwnd=HALF_PACKET, fabric=TARGET_MAX, endpoint=TARGET_MAX)
+    bus, peer = await rate_connection(env, conn)
     for _ in range(10):
         env.initiator("u").add(conn, lay.OP_PUSH, 256, env.rng.getrandbits(48))
     await wait_until(env, lambda: sent(env, conn, lay.PT_PUSH), 4000, "first push", step=1)
@@ -981,13 +986,7 @@ async def test_nack_rate_before_first_ack(dut):
     env.model.assert_clean()
 
     # Tear the connection down
-    while not env.initiator("u").idle():
-        await wait_cycles(env, 10)
-    env.model.tearing_down("u", conn)
-    await bus.tear_down(conn)
-    await wait_state(env, "u", conn, lay.CONN_IDLE)
-    env.model.tear_down("u", conn)
-    await end_checks(env)
+    await tear_down_when_idle(env, bus, conn)
 
 
 # Pytest entries, one build of the single-instance harness for this module
