@@ -479,11 +479,26 @@ Received header (``isz_rx_proc``)
 ACK follow-up (``isz_loss``)
    Walk the send-order list from its head: free every descriptor the peer
    reports received (acknowledged for a retry or resync, or matched by the
-   retry report), move a lost one to the retransmit list, and stop at the
+   retry receipt), move a lost one to the retransmit list, and stop at the
    first one that is neither, arming the retransmit timer for the moment it
    becomes lost. Then call the completion walk and release. A resync past
    the retransmit limit sets RECLAIMING and sends a reclaim request to
    ``isz_txn``, which bumps the generation when its walk starts.
+
+   From that kept head the walk steps on along the list. It unlinks every
+   descriptor the peer reports received by writing the link of the last
+   kept one, frees it, and moves the tail back when it frees the tail.
+   Lost descriptors there stay for the head walk, and so does received pull
+   data, whose TTT entry the head walk frees. The walk goes past a kept
+   descriptor only while that one was sent no later than ``rack_t1`` or is
+   held by an order-wait NACK, because a packet sent after the newest one
+   the peer reported can only be reported through an earlier copy. An
+   in-order stream therefore reads nothing past its head. Both parts share
+   the eight steps of one lock. A walk that runs out of steps behind the
+   head re-queues itself only when it freed or moved a descriptor, so each
+   re-queued walk has shortened the list, and the next one reads the kept
+   descriptors again from the head. A descriptor behind more than seven
+   kept ones is therefore freed only once the head moves.
 
    Before the send-order walk, the unit steps along the retransmit list
    (up to eight entries) and frees each entry the peer reports received,

@@ -117,7 +117,8 @@ module isz_loss #(
     S_FINISH  = 3'd3,
     S_RELEASE = 3'd4,
     S_RETX    = 3'd5,
-    S_TAIL    = 3'd6
+    S_TAIL    = 3'd6,
+    S_SCAN    = 3'd7
   } state_e;
 
   typedef enum logic [1:0] {
@@ -402,6 +403,20 @@ module isz_loss #(
   logic                             retx_free;
   logic                             retx_done;
 
+  // Free received descriptors behind a kept one
+  retx_step_e                       scan_step;
+  pidx_t                            scan_idx;
+  pidx_t                            scan_prev;
+  pidx_t                            scan_next;
+  logic                             scan_received;
+  logic                             scan_onward;
+  logic                             scan_last;
+  logic                             scan_end;
+  logic                             scan_done;
+  logic                             scan_start;
+  logic                             scan_go;
+  logic                             scan_free;
+
   assign note_itt_found = itt_rsp_rdata.st.conn == evt.conn &&
       itt_rsp_rdata.st.rsn == evt.note.rsn && 32'(itt_rsp_rdata.dyn.desc_idx) < POOL_DEPTH &&
       (evt.note.code == code_t'(PT_RESYNC) || itt_rsp_rdata.dyn.attempt == evt.note.attempt);
@@ -425,6 +440,16 @@ module isz_loss #(
   assign retx_go   = state == S_RETX && retx_step == R_DECIDE && (!retx_received || free_room);
   assign retx_free = retx_go && retx_received;
   assign retx_done = retx_last || retx_count == 4'(MAX_STEPS);
+
+  // Step past a kept head only while it left no later than the newest packet the peer reported,
+  // because nothing sent after that can have been reported. A held copy carries its hold end.
+  assign scan_start = stopped && cur_idx != work.snd.send_order.tail &&
+      steps != 4'(MAX_STEPS) && (cur.dyn.order_hold ||
+      (sampled && t1_before_eq(cur.dyn.send_t1, work.snd.rack_t1)));
+  assign scan_go = state == S_SCAN && scan_step == R_DECIDE && (!scan_received || free_room);
+  assign scan_free = scan_go && scan_received;
+  assign scan_end = scan_last || (!scan_received && !scan_onward) ||
+      steps == 4'(MAX_STEPS - 1);
   assign decide = state == S_WALK && cur_valid && ops_done && !walk_end && free_room;
   // A copy refused for order is resent when its hold ends, and never found lost before
   assign hold_lost = !cur_received && cur.dyn.order_hold && cur_hold_over;
@@ -520,6 +545,14 @@ module isz_loss #(
       desc_req_mask[DESC_G_NEXT] = retx_step == R_LINK;
       desc_req_wdata.next        = retx_next;
     end
+    if (state == S_SCAN) begin
+      desc_req_valid             = scan_step == R_READ || scan_step == R_LINK;
+      desc_req_write             = scan_step == R_LINK;
+      desc_req_idx               = scan_step == R_LINK ? scan_prev : scan_idx;
+      desc_req_mask              = '0;
+      desc_req_mask[DESC_G_NEXT] = scan_step == R_LINK;
+      desc_req_wdata.next        = scan_next;
+    end
   end
 
   assign desc_cur_go  = todo.desc_cur && desc_req_ready;
@@ -532,9 +565,9 @@ module isz_loss #(
   ) u_desc_free (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid((decide && cur_received) || retx_free),
+      .s_valid((decide && cur_received) || retx_free || scan_free),
       .s_ready(free_room),
-      .s_data (state == S_RETX ? retx_idx : cur_idx),
+      .s_data (state == S_RETX ? retx_idx : state == S_SCAN ? scan_idx : cur_idx),
       .m_valid(desc_free_valid),
       .m_ready(desc_free_ready),
       .m_data (desc_free_idx),
@@ -597,6 +630,8 @@ module isz_loss #(
       retx_step     <= R_READ;
       retx_count    <= '0;
       retx_prev_valid <= 1'b0;
+      scan_step     <= R_READ;
+      scan_done     <= 1'b0;
       tail_read     <= 1'b0;
       tail_issued   <= 1'b0;
       active        <= 1'b0;
@@ -643,6 +678,7 @@ module isz_loss #(
         retx_step <= R_READ;
         retx_count <= '0;
         retx_prev_valid <= 1'b0;
+        scan_step <= R_READ;
         fetch_pending <= load_view.snd.send_order.valid;
         walk_end <= !load_view.snd.send_order.valid;
         state         <= load_view.ctl.state != CONN_ACTIVE ? S_RELEASE :
@@ -797,8 +833,46 @@ module isz_loss #(
               end
               tail_read   <= stopped && cur_idx != work.snd.send_order.tail;
               tail_issued <= 1'b0;
-              state       <= S_TAIL;
+              state       <= scan_start ? S_SCAN : S_TAIL;
             end
+          end
+
+          // Step on behind the kept head, unlinking each descriptor the peer reports received. A
+          // walk that runs out of steps here after freeing anything re-queues itself, so every
+          // re-queued walk has shortened the list.
+          S_SCAN: begin
+            case (scan_step)
+              R_READ: if (desc_req_ready) scan_step <= R_WAIT;
+              R_WAIT: if (desc_rsp_valid) scan_step <= R_DECIDE;
+              R_DECIDE: begin
+                if (scan_go) begin
+                  steps     <= steps + 1'b1;
+                  scan_done <= scan_end;
+                  if (steps == 4'(MAX_STEPS - 1) && !scan_last && (scan_received || scan_onward) &&
+                      (progress || moved || scan_received))
+                    more <= 1'b1;
+                  if (scan_received) begin
+                    progress  <= 1'b1;
+                    scan_step <= R_LINK;
+                  end else if (scan_end) begin
+                    tail_read <= cur_idx != work.snd.send_order.tail;
+                    state     <= S_TAIL;
+                  end else begin
+                    scan_step <= R_READ;
+                  end
+                end
+              end
+              default: begin
+                if (desc_req_ready) begin
+                  if (scan_done) begin
+                    tail_read <= cur_idx != work.snd.send_order.tail;
+                    state     <= S_TAIL;
+                  end else begin
+                    scan_step <= R_READ;
+                  end
+                end
+              end
+            endcase
           end
 
           // Read the send time of the tail, from which the probe wait runs
@@ -885,6 +959,23 @@ module isz_loss #(
         end
       end
 
+      S_SCAN: begin
+        if (scan_step == R_WAIT && desc_rsp_valid) begin
+          // Pull data keeps its TTT entry until the send-order walk frees both
+          scan_received <= judge_received && desc_rsp_rdata.st.ptype != PT_PULL_DATA;
+          scan_onward   <= desc_rsp_rdata.dyn.order_hold || (sampled &&
+              t1_before_eq(desc_rsp_rdata.dyn.send_t1, work.snd.rack_t1));
+          scan_next     <= desc_rsp_rdata.next;
+          scan_last     <= scan_idx == work.snd.send_order.tail;
+        end
+        if (scan_go) begin
+          scan_idx <= scan_next;
+          if (!scan_received) scan_prev <= scan_idx;
+          else if (scan_last) work.snd.send_order.tail <= scan_prev;
+          if (scan_received) work.snd.rto_backoff <= '0;
+        end
+      end
+
       S_WALK: begin
         if (walk_first) begin
           rack_limit <= now_t1 - t1_t'(rack_sum);
@@ -954,6 +1045,8 @@ module isz_loss #(
         end
 
         if (walk_end && ops_done && !read_out) begin
+          scan_prev <= cur_idx;
+          scan_idx  <= cur.next;
           if (!failed && !limit_hit) begin
             // Leave the timer to a resend waiting on the retransmit list, so its timeout runs from
             // its own send and not from the lost-NACK time
@@ -1163,7 +1256,8 @@ module isz_loss #(
   a_desc_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       desc_rsp_valid |-> read_out || (state == S_NOTE && note_step == 3'd3) ||
-      (state == S_RETX && retx_step == R_WAIT) || (state == S_TAIL && tail_issued));
+      (state == S_RETX && retx_step == R_WAIT) || (state == S_SCAN && scan_step == R_WAIT) ||
+      (state == S_TAIL && tail_issued));
 
   a_response_lands_free :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rsp_keep |-> !cur_valid);

@@ -755,6 +755,113 @@ async def loss_walk_limit_and_retries(dut):
 
 
 @cocotb.test()
+async def loss_free_behind_kept_head(dut):
+    """Descriptors the peer reports received behind a head that is neither received nor lost are
+    unlinked and freed, the tail moves back past a freed tail, and the head keeps its timer."""
+    tb = LossHarness(dut, seed=14, backpressure=0.2)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 1, srtt=1000, rack_t1=t1 + 5, rack_rtt=100)
+    idxs = tb.send_list(1, [dict(st=dict(psn=p), dyn=dict(send_t1=t1 + p)) for p in range(6)])
+    tb.set_ctx(1, peer=dict(rcv_base=0, ack_base=0, rcv_bitmap=0b111110))
+    tb.follow_up(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    cocotb.log.info("freed %s, send order %s", tb.desc_freed,
+                    list_order(tb, ctx["snd"]["send_order"]))
+    assert tb.desc_freed == idxs[1:]
+    assert ctx["snd"]["send_order"] == dict(head=idxs[0], tail=idxs[0], valid=1)
+    assert ctx["snd"]["retx"]["valid"] == 0
+    arm = tb.out["arm"][-1]
+    assert arm["conn"] == 1 and arm["cancel"] == 0
+    assert abs(arm["deadline"] - (tb.now() + ((t1 + 100 + 500 - tb.now()) & 0xFFFFFFFF))) < 50
+
+    cocotb.log.info("received and unreported descriptors mixed behind the head")
+    tb.desc_freed.clear()
+    active(tb, 2, srtt=1000, rack_t1=t1 + 3, rack_rtt=100)
+    idxs = tb.send_list(2, [dict(st=dict(conn=2, psn=10 + p), dyn=dict(send_t1=t1 + p))
+                            for p in range(4)], first=8)
+    tb.set_ctx(2, peer=dict(rcv_base=10, ack_base=10, rcv_bitmap=0b1010))
+    tb.follow_up(2)
+    await tb.settle()
+    ctx = tb.get_ctx(2)
+    assert tb.desc_freed == [idxs[1], idxs[3]]
+    assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[0], idxs[2]]
+    assert ctx["snd"]["send_order"]["tail"] == idxs[2]
+
+    cocotb.log.info("nothing sent after the newest reported packet is read")
+    tb.desc_freed.clear()
+    reads = len(tb.desc.writes)
+    active(tb, 3, srtt=1000, rack_t1=t1 - 10, rack_rtt=100)
+    idxs = tb.send_list(3, [dict(st=dict(conn=3, psn=20 + p), dyn=dict(send_t1=t1 + p))
+                            for p in range(3)], first=12)
+    tb.set_ctx(3, peer=dict(rcv_base=20, ack_base=20, rcv_bitmap=0b100))
+    tb.follow_up(3)
+    await tb.settle()
+    assert tb.desc_freed == [] and len(tb.desc.writes) == reads
+    assert list_order(tb, tb.get_ctx(3)["snd"]["send_order"]) == idxs
+
+
+@cocotb.test()
+async def loss_free_behind_request(dut):
+    """Ten pushes reported received by the base behind an unreported pull request are freed over
+    two walks, and the walk ends once nothing more can be freed."""
+    tb = LossHarness(dut, seed=15, conns=8, backpressure=0.2)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 1, srtt=1000, rack_t1=t1 + 10, rack_rtt=100)
+    descs = [dict(st=dict(psn=0, ptype=E["PT_PULL_REQ"], req_window=1), dyn=dict(send_t1=t1))]
+    descs += [dict(st=dict(psn=p), dyn=dict(send_t1=t1 + 1 + p)) for p in range(10)]
+    idxs = tb.send_list(1, descs)
+    tb.set_ctx(1, peer=dict(rcv_base=10, ack_base=10, req_base=0))
+    tb.follow_up(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    cocotb.log.info("freed %s over %d walks", tb.desc_freed, len(tb.cw_calls))
+    assert tb.desc_freed == idxs[1:]
+    assert ctx["snd"]["send_order"] == dict(head=idxs[0], tail=idxs[0], valid=1)
+    assert len(tb.cw_calls) == 2
+
+    cocotb.log.info("eight held copies leave a walk without a free, and it is not re-queued")
+    tb.desc_freed.clear()
+    calls = len(tb.cw_calls)
+    active(tb, 2, srtt=1000, rack_t1=t1 + 20, rack_rtt=100)
+    hold = (t1 + 100000) & 0xFFFFFFFF
+    descs = [dict(st=dict(conn=2, psn=p), dyn=dict(send_t1=hold, order_hold=1)) for p in range(8)]
+    descs.append(dict(st=dict(conn=2, psn=8), dyn=dict(send_t1=t1 + 20)))
+    idxs = tb.send_list(2, descs, first=11)
+    tb.set_ctx(2, peer=dict(rcv_base=0, ack_base=0, rcv_bitmap=1 << 8))
+    tb.follow_up(2)
+    await tb.settle()
+    assert tb.desc_freed == [] and len(tb.cw_calls) == calls + 1
+    assert list_order(tb, tb.get_ctx(2)["snd"]["send_order"]) == idxs
+
+
+@cocotb.test()
+async def loss_receipts_behind_retry(dut):
+    """A retry receipt frees its retry behind an earlier retry that still waits for its answer."""
+    tb = LossHarness(dut, seed=16)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 1, srtt=1000, rack_t1=t1 + 1, rack_rtt=100)
+    idxs = tb.send_list(1, [
+        dict(st=dict(psn=4), dyn=dict(send_t1=t1, retry=1, attempt=1)),
+        dict(st=dict(psn=5), dyn=dict(send_t1=t1 + 1, retry=1, attempt=1)),
+    ])
+    tb.set_ctx(1, peer=dict(rcv_base=6, ack_base=4, retry_valid=1, retry_psn=5, retry_attempt=1))
+    tb.follow_up(1)
+    await tb.settle()
+    assert tb.desc_freed == [idxs[1]]
+    assert tb.get_ctx(1)["snd"]["send_order"] == dict(head=idxs[0], tail=idxs[0], valid=1)
+    tb.set_ctx(1, peer=dict(retry_psn=4))
+    tb.follow_up(1)
+    await tb.settle()
+    assert tb.desc_freed == [idxs[1], idxs[0]]
+    assert tb.get_ctx(1)["snd"]["send_order"]["valid"] == 0
+
+
+
+@cocotb.test()
 async def loss_resync_needs_ack(dut):
     """A resync of the data window is freed only when the peer reports its PSN acknowledged,
     not by the retry receipt that the NACK before it left behind."""
