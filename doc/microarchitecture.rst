@@ -472,6 +472,10 @@ Received header (``isz_rx_proc``)
    clear ``tx_blocked`` and wake the scheduler, send one rate event and
    queue one follow-up. An ACK whose follow-up finds the queue full arms
    ``TK_RETX`` for the present instead, and the fire runs the same walk.
+   An ACK or an RNR or CIE NACK that carries a retry receipt reserves its
+   follow-up place and hands the receipt to the walk in the follow-up's
+   note, because the next receipt replaces the one in PEER. Two receipts
+   never merge into one follow-up.
    NACKs act on the ITT entry whose index, RSN and
    attempt they echo. An RNR NACK of attempt 7 is handled like a CIE NACK,
    with status ``ST_RETRY_EXHAUSTED``.
@@ -479,11 +483,12 @@ Received header (``isz_rx_proc``)
 ACK follow-up (``isz_loss``)
    Walk the send-order list from its head: free every descriptor the peer
    reports received (acknowledged for a retry or resync, or matched by the
-   retry receipt), move a lost one to the retransmit list, and stop at the
-   first one that is neither, arming the retransmit timer for the moment it
-   becomes lost. Then call the completion walk and release. A resync past
-   the retransmit limit sets RECLAIMING and sends a reclaim request to
-   ``isz_txn``, which bumps the generation when its walk starts.
+   retry receipt in PEER or in the follow-up), move a lost one to the
+   retransmit list, and stop at the first one that is neither, arming the
+   retransmit timer for the moment it becomes lost. Then call the
+   completion walk and release. A resync past the retransmit limit sets
+   RECLAIMING and sends a reclaim request to ``isz_txn``, which bumps the
+   generation when its walk starts.
 
    From that kept head the walk steps on along the list. It unlinks every
    descriptor the peer reports received by writing the link of the last
@@ -497,8 +502,9 @@ ACK follow-up (``isz_loss``)
    the eight steps of one lock. A walk that runs out of steps behind the
    head re-queues itself only when it freed or moved a descriptor, so each
    re-queued walk has shortened the list, and the next one reads the kept
-   descriptors again from the head. A descriptor behind more than seven
-   kept ones is therefore freed only once the head moves.
+   descriptors again from the head. A receipt in the follow-up goes with
+   the re-queued walk. A descriptor behind more than seven kept ones is
+   therefore freed only once the head moves.
 
    Before the send-order walk, the unit steps along the retransmit list
    (up to eight entries) and frees each entry the peer reports received,
@@ -805,14 +811,15 @@ select of the two.
      - Output queues
      - the ports
    * - follow-up notes
-     - 16 x 74
-     - Order-wait notes of the follow-up queue
+     - 16 x 102
+     - Order-wait notes and retry receipts of the follow-up queue
      - the port
 
 The output queues in RAM have 16 places so that every pointer value is an
 address, and the reservations keep them at ten entries. The follow-up queue
 keeps the connection and note flag of each entry in flops, because a
-follow-up merges into a waiting one of the same connection.
+follow-up merges into a waiting one of the same connection. A retry receipt
+counts as a note.
 
 Timer wheel
 -----------

@@ -355,6 +355,7 @@ module isz_loss #(
   isz_loss_judge u_judge (
       .desc        (desc_rsp_rdata),
       .peer        (work.peer),
+      .receipt     (evt.note.receipt),
       .now_t1      (now_t1),
       .rack_valid  (sampled),
       .rack_t1     (work.snd.rack_t1),
@@ -1137,7 +1138,11 @@ module isz_loss #(
   assign requeue_push    = rel_valid && active && more;
   assign requeue_in.conn = evt.conn;
   assign requeue_in.fire = 1'b0;
-  assign requeue_in.note = '0;
+  // Keep the walk's receipt, whose retry may lie in the part left to walk
+  always_comb begin
+    requeue_in.note         = '0;
+    requeue_in.note.receipt = evt.note.receipt;
+  end
 
   // Wake the ACK class for the query while the lock is held, and the data class at release
   logic query_wake;

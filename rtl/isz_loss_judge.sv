@@ -6,6 +6,7 @@ module isz_loss_judge (
     input  isz_pkg::desc_t     desc,
     // verilator lint_on UNUSEDSIGNAL
     input  isz_pkg::ctx_peer_t peer,
+    input  isz_pkg::receipt_t  receipt,
     input  isz_pkg::t1_t       now_t1,
     input  logic               rack_valid,
     input  isz_pkg::t1_t       rack_t1,
@@ -38,9 +39,11 @@ module isz_loss_judge (
       (rcv_offset[PSN_W-1:DWIN_W-1] == '0 && peer.rcv_bitmap[rcv_offset[DWIN_W-2:0]]);
   assign ack_received = ack_offset[PSN_W-1] ||
       (ack_offset[PSN_W-1:DWIN_W-1] == '0 && peer.ack_bitmap[ack_offset[DWIN_W-2:0]]);
-  // A receipt for a later attempt of the same PSN shows that this attempt was answered
-  assign retry_reported = peer.retry_valid && peer.retry_psn == desc.st.psn &&
-      peer.retry_attempt >= desc.dyn.attempt;
+  // A receipt for a later attempt of the same PSN shows that this attempt was answered. The
+  // receipt the walk carries counts as well as the one in the context.
+  assign retry_reported = (peer.retry_valid && peer.retry_psn == desc.st.psn &&
+      peer.retry_attempt >= desc.dyn.attempt) || (receipt.valid && receipt.psn == desc.st.psn &&
+      receipt.attempt >= desc.dyn.attempt);
 
   // A retry or resync counts only once acknowledged, because the first copy set the received bit.
   // A resync ignores the receipt, which the NACK that started it has already set.

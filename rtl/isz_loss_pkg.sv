@@ -4,7 +4,8 @@ package isz_loss_pkg;
 
   import isz_pkg::*;
 
-  // Order-wait NACK carried with a follow-up, naming the refused copy
+  // Order-wait NACK carried with a follow-up, naming the refused copy, and the retry receipt of
+  // the ACK or NACK that queued it
   typedef struct packed {
     logic     valid;
     logic     req_window;
@@ -13,6 +14,7 @@ package isz_loss_pkg;
     pidx_t    itt_idx;
     attempt_t attempt;
     code_t    code;
+    receipt_t receipt;
   } fu_note_t;
 
   typedef struct packed {

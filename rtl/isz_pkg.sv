@@ -358,6 +358,13 @@ package isz_pkg;
     attempt_t            retry_attempt;
   } ctx_peer_t;
 
+  // Retry receipt that a follow-up carries to loss recovery
+  typedef struct packed {
+    logic     valid;
+    psn_t     psn;
+    attempt_t attempt;
+  } receipt_t;
+
   typedef struct packed {
     psn_t                rcv_base;
     psn_t                ack_base;

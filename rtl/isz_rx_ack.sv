@@ -111,6 +111,11 @@ package isz_rx_ack;
               act.ctx.peer.retry_psn     = nack.psn;
               act.ctx.peer.retry_attempt = nack.attempt;
 
+              // Carry the receipt to the walk, because the next one replaces it in the context
+              act.fu_note.receipt.valid   = 1'b1;
+              act.fu_note.receipt.psn     = nack.psn;
+              act.fu_note.receipt.attempt = nack.attempt;
+
               if (nack.nack_kind == NK_RNR && nack.attempt != attempt_t'(RNR_RETRY_LIMIT)) begin
                 act.itt_entry.data.dyn.state = ITT_RNR_WAIT;
                 act.itt_entry.data.dyn.due   = cls.rnr_deadline[T1_W-1:0];
@@ -173,6 +178,11 @@ package isz_rx_ack;
           act.ctx.peer.retry_valid   = 1'b1;
           act.ctx.peer.retry_psn     = ack.retry_psn;
           act.ctx.peer.retry_attempt = ack.retry_attempt;
+
+          // Carry the receipt to the walk, because the next one replaces it in the context
+          act.fu_note.receipt.valid   = 1'b1;
+          act.fu_note.receipt.psn     = ack.retry_psn;
+          act.fu_note.receipt.attempt = ack.retry_attempt;
         end
 
         // Update RACK time and RTT

@@ -37,6 +37,10 @@ module isz_rx_fu_queue #(
   fu_note_t            note_ram;
   fu_note_t            note_bypass;
   logic                bypass;
+  logic                has_note;
+
+  // A retry receipt counts as a note, because a merge would lose one of two receipts
+  assign has_note = s_data.note.valid || s_data.note.receipt.valid;
 
   // Find a waiting follow-up of the same connection that can take this one. The head is left
   // out because it may leave in this cycle, and two notes are never merged.
@@ -45,7 +49,7 @@ module isz_rx_fu_queue #(
     merge_idx = '0;
     for (int i = 0; i < DEPTH; i++) begin
       match[i] = used[i] && PTR_W'(i) != head && conns[i] == s_data.conn &&
-          !(noted[i] && s_data.note.valid);
+          !(noted[i] && has_note);
       if (match[i] && !merge) begin
         merge     = 1'b1;
         merge_idx = PTR_W'(i);
@@ -83,13 +87,13 @@ module isz_rx_fu_queue #(
   always_ff @(posedge clk) begin
     if (push && s_ready) begin
       conns[tail] <= s_data.conn;
-      noted[tail] <= s_data.note.valid;
+      noted[tail] <= has_note;
     end
-    if (s_valid && merge && s_data.note.valid) noted[merge_idx] <= 1'b1;
+    if (s_valid && merge && has_note) noted[merge_idx] <= 1'b1;
   end
 
   // Write a pushed entry's note, or a merged note into its entry
-  assign note_write = (push && s_ready) || (s_valid && merge && s_data.note.valid);
+  assign note_write = (push && s_ready) || (s_valid && merge && has_note);
   assign note_addr  = merge ? merge_idx : tail;
 
   // Size the RAM to every pointer value, because its read address is checked before reset
@@ -140,7 +144,7 @@ module isz_rx_fu_queue #(
 
   a_note_flag :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      m_valid |-> m_data.note.valid == noted[head]);
+      m_valid |-> (m_data.note.valid || m_data.note.receipt.valid) == noted[head]);
 `endif
 
 endmodule

@@ -203,13 +203,15 @@ module isz_rx_intake #(
         need.reclaim = 1'b1;
       end
       PT_NACK: begin
-        need.fu   = data_view.nack_kind == NK_ORDER_WAIT;
+        need.fu   = data_view.nack_kind == NK_ORDER_WAIT || data_view.nack_kind == NK_RNR ||
+            data_view.nack_kind == NK_CIE;
         need.rue  = 1'b1;
         need.arm  = 1'b1;
         need.wake = 1'b1;
       end
       PT_NACK_QUERY: need.wake = 1'b1;
       PT_BACK, PT_EACK: begin
+        need.fu   = ack_view.retry_valid;
         need.rue  = 1'b1;
         need.arm  = 1'b1;
         need.wake = 1'b1;

@@ -930,8 +930,8 @@ module isz_rx_proc #(
   // follow-up the queue cannot take is skipped, so a slow walk never holds up the stream, and the
   // ACK arms the retransmit timer for now instead. Its fire runs the same walk, while the timer
   // may otherwise be far off or cancelled. A NACK that arms its own timer skips without it. Pull
-  // data, resyncs and order-wait NACKs reserve their place, because a completion or a note may
-  // have no other walk to carry it.
+  // data, resyncs, order-wait NACKs and retry receipts reserve their place, because a completion
+  // or a note may have no other walk to carry it.
   isz_rx_fu_queue #(
       .DEPTH(OUT_DEPTH)
   ) u_fu_out (

@@ -859,6 +859,21 @@ async def loss_receipts_behind_retry(dut):
     assert tb.desc_freed == [idxs[1], idxs[0]]
     assert tb.get_ctx(1)["snd"]["send_order"]["valid"] == 0
 
+    cocotb.log.info("the receipt a follow-up carries frees its retry after the context moved on")
+    tb.desc_freed.clear()
+    active(tb, 2, srtt=1000, rack_t1=t1 + 2, rack_rtt=100)
+    idxs = tb.send_list(2, [
+        dict(st=dict(conn=2, psn=7), dyn=dict(send_t1=t1, retry=1, attempt=2)),
+        dict(st=dict(conn=2, psn=8), dyn=dict(send_t1=t1 + 1, retry=1, attempt=1)),
+        dict(st=dict(conn=2, psn=9), dyn=dict(send_t1=t1 + 2, retry=1, attempt=1)),
+    ], first=4)
+    tb.set_ctx(2, peer=dict(rcv_base=10, ack_base=7, retry_valid=1, retry_psn=9, retry_attempt=1))
+    tb.follow_up(2, receipt=dict(valid=1, psn=7, attempt=2))
+    tb.follow_up(2, receipt=dict(valid=1, psn=8, attempt=1))
+    await tb.settle()
+    cocotb.log.info("freed %s", tb.desc_freed)
+    assert sorted(tb.desc_freed) == sorted(idxs)
+    assert tb.get_ctx(2)["snd"]["send_order"]["valid"] == 0
 
 
 @cocotb.test()

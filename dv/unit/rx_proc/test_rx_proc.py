@@ -286,7 +286,7 @@ async def rx_nack(dut):
     assert tb.count("CNT_NACK_RECEIVED") == 4
     note = tb.out["fu"][-1][1]
     assert note == dict(valid=1, req_window=1, psn=30, rsn=12, itt_idx=7, attempt=0,
-                        code=E["PT_PULL_REQ"])
+                        code=E["PT_PULL_REQ"], receipt=dict(valid=0, psn=0, attempt=0))
     assert [w["ack"] for w in tb.out["wake"]] == [0]
 
 
@@ -746,6 +746,30 @@ async def rx_ack_follow_ups(dut):
     assert covered == list(range(conns)), f"follow-ups or arms only for {covered}"
     for conn in range(conns):
         assert tb.get_ctx(conn)["peer"]["ack_base"] == 2
+
+
+@cocotb.test()
+async def rx_ack_receipts(dut):
+    """Each ACK with a retry receipt hands the receipt to a follow-up of its own while loss
+    recovery takes none, and an ACK without one merges into a waiting follow-up."""
+    tb = Harness(dut, seed=15)
+    tb.activate(1)
+    await tb.start()
+    tb.stopped.add("fu")
+    for psn in (7, 8):
+        tb.ack(1, rcv_base=9, ack_base=3, req_base=0, echo_t1=psn, retry_valid=1, retry_psn=psn,
+               retry_attempt=1)
+    tb.ack(1, rcv_base=9, ack_base=3, req_base=0, echo_t1=9)
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+    tb.stopped.clear()
+    await tb.settle()
+    receipts = [(note["receipt"]["psn"], note["receipt"]["attempt"])
+                for _, note in tb.out["fu"] if note["receipt"]["valid"]]
+    cocotb.log.info("%d follow-ups, receipts %s", len(tb.out["fu"]), receipts)
+    assert receipts == [(7, 1), (8, 1)]
+    assert len(tb.out["fu"]) == 2
+    assert tb.get_ctx(1)["peer"]["retry_psn"] == 8
 
 
 def test_rx_proc():

@@ -131,7 +131,7 @@ module and do not fail `make test`.
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
 | cache thrash | `test_cache_thrash_no_probe` (`dv/top/test_hazard.py`) failed at 256 connections, and passed at both sizes in the last CI run, after the transmit port's grants began to pass, which moved the packet timing. It stays listed, because the failure returns whenever the network swaps two pull requests as follows. The network swaps two pull requests of the ordered connection b:20 while an earlier push is still on its way, so A holds the later request and refuses the earlier one with `NK_ORDER_WAIT`. As specified, B resends the refused copy `rto_min_ns` after the NACK, and the test sets that to 1 ms, so the pulls wait past the 41,000-cycle watchdog and the resend fails the check that nothing is resent. With the watchdog raised past 1 ms the run ends at cycle 428,457 with that one resend, and every other check passes. The RTL follows the specification here (`test_order_wait_pull_hold` checks the refusal and the hold), and the test's expectation is still open. |
 | timer arms | Every timer request carries an order stamp taken when it is queued, and the wheel takes the oldest of its four sources first, so an arm and a cancel of one timer reach it in the order of the locks they were decided under (`dv/unit/timer_wheel` `test_arm_order`). That each unit queues its request before it releases its lock was checked by reading the RTL, not by an assertion, and the order test models the four queues rather than the real units. An immediate arm can still be pushed back by an arm for a later deadline decided under a later lock, which delays the walk to that deadline. The stamp merge and the two-bit pool-wait membership have not been synthesized or timed. |
-| RNR retry receipt | Found by reading the RTL: a receipt overwritten by another PSN's before loss recovery reaches an attempt-n descriptor leaves that descriptor to be resent until the peer reports the PSN acknowledged, and an order-wait NACK for a copy already on the retransmit list does not hold it. `test_rnr_receipts_of_two_psns_second_retry_lost` (`dv/top/test_findings.py`) answers two PSNs with RNR 11 cycles apart and loses the second retry on 7 connections, and passes, so the exact interleaving has not been reached in simulation. |
+| order-wait NACK on the retransmit list | Found by reading the RTL: an order-wait NACK for a copy already on the retransmit list does not hold it. |
 | loss recovery, read | Pull data on the retransmit list that the peer reports received is freed only after its resend, because the send-order walk frees its TTT entry, and a follow-up looks at no more than eight entries of the retransmit list. Behind a send-order head that is neither received nor lost, received pull data also waits until it reaches the head. A descriptor there is freed only once the head moves when it lies behind more than seven such descriptors, or when it was resent after the peer received an earlier copy and nothing sent later has been reported. |
 | probe wakes | When the newest packet has reached `retx_limit`, loss recovery still marks a probe due every `probe_min_ns` and wakes the scheduler, which then sends nothing, so a connection that gives up costs a walk and an empty transmit event every probe interval until the retransmit timeout ends it. |
 | loss walk length | Since the tail-loss probe, every walk that stops with packets in flight reads the tail descriptor. In `test_psn_wrap_edge_loss` the pushes then left 1.2 to 1.7 us later than before, the data window no longer filled with the default 4 us reorder window (peak 121 of 128, where the earlier build had 180 ns to spare), and the test now sets an 8 us reorder window. Whether the longer walk or changed congestion-window results slow the stream was not traced. A connection counts as having an RTT sample when `rack_t1` is not zero, so a sample sent at time 0 is taken as none. |
