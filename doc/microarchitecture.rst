@@ -490,9 +490,10 @@ ACK follow-up (``isz_loss``)
    RECLAIMING and sends a reclaim request to ``isz_txn``, which bumps the
    generation when its walk starts.
 
-   From that kept head the walk steps on along the list. It unlinks every
-   descriptor the peer reports received by writing the link of the last
-   kept one, frees it, and moves the tail back when it frees the tail.
+   From that kept head the walk steps on along the list, one read ahead. It
+   frees every descriptor the peer reports received and links the last kept
+   one past each run of freed ones with one write. When it frees the tail,
+   the tail moves back to the last kept one instead.
    Lost descriptors there stay for the head walk, and so does received pull
    data, whose TTT entry the head walk frees. The walk goes past a kept
    descriptor only while that one was sent no later than ``rack_t1`` or is

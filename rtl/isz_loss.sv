@@ -414,9 +414,12 @@ module isz_loss #(
   logic                             scan_last;
   logic                             scan_end;
   logic                             scan_done;
+  logic                             scan_linking;
   logic                             scan_start;
   logic                             scan_go;
   logic                             scan_free;
+  logic                             scan_link_now;
+  logic                             scan_fetch;
 
   assign note_itt_found = itt_rsp_rdata.st.conn == evt.conn &&
       itt_rsp_rdata.st.rsn == evt.note.rsn && 32'(itt_rsp_rdata.dyn.desc_idx) < POOL_DEPTH &&
@@ -451,6 +454,12 @@ module isz_loss #(
   assign scan_free = scan_go && scan_received;
   assign scan_end = scan_last || (!scan_received && !scan_onward) ||
       steps == 4'(MAX_STEPS - 1);
+
+  // Link the last kept descriptor past a run of freed ones once, when the run ends. A freed tail
+  // needs no link, because the tail moves back. Otherwise read on in the decide cycle.
+  assign scan_link_now = scan_go && (scan_received ? !scan_last && steps == 4'(MAX_STEPS - 1) :
+      scan_linking);
+  assign scan_fetch = scan_go && !scan_link_now && !scan_end;
   assign decide = state == S_WALK && cur_valid && ops_done && !walk_end && free_room;
   // A copy refused for order is resent when its hold ends, and never found lost before
   assign hold_lost = !cur_received && cur.dyn.order_hold && cur_hold_over;
@@ -547,12 +556,13 @@ module isz_loss #(
       desc_req_wdata.next        = retx_next;
     end
     if (state == S_SCAN) begin
-      desc_req_valid             = scan_step == R_READ || scan_step == R_LINK;
+      desc_req_valid             = scan_step == R_READ || scan_step == R_LINK || scan_fetch;
       desc_req_write             = scan_step == R_LINK;
-      desc_req_idx               = scan_step == R_LINK ? scan_prev : scan_idx;
+      desc_req_idx               = scan_step == R_LINK ? scan_prev :
+          scan_step == R_DECIDE ? scan_next : scan_idx;
       desc_req_mask              = '0;
       desc_req_mask[DESC_G_NEXT] = scan_step == R_LINK;
-      desc_req_wdata.next        = scan_next;
+      desc_req_wdata.next        = scan_idx;
     end
   end
 
@@ -633,6 +643,7 @@ module isz_loss #(
       retx_prev_valid <= 1'b0;
       scan_step     <= R_READ;
       scan_done     <= 1'b0;
+      scan_linking  <= 1'b0;
       tail_read     <= 1'b0;
       tail_issued   <= 1'b0;
       active        <= 1'b0;
@@ -680,6 +691,7 @@ module isz_loss #(
         retx_count <= '0;
         retx_prev_valid <= 1'b0;
         scan_step <= R_READ;
+        scan_linking <= 1'b0;
         fetch_pending <= load_view.snd.send_order.valid;
         walk_end <= !load_view.snd.send_order.valid;
         state         <= load_view.ctl.state != CONN_ACTIVE ? S_RELEASE :
@@ -853,18 +865,22 @@ module isz_loss #(
                       (progress || moved || scan_received))
                     more <= 1'b1;
                   if (scan_received) begin
-                    progress  <= 1'b1;
+                    progress     <= 1'b1;
+                    scan_linking <= 1'b1;
+                  end
+                  if (scan_link_now) begin
                     scan_step <= R_LINK;
                   end else if (scan_end) begin
                     tail_read <= cur_idx != work.snd.send_order.tail;
                     state     <= S_TAIL;
                   end else begin
-                    scan_step <= R_READ;
+                    scan_step <= desc_req_ready ? R_WAIT : R_READ;
                   end
                 end
               end
               default: begin
                 if (desc_req_ready) begin
+                  scan_linking <= 1'b0;
                   if (scan_done) begin
                     tail_read <= cur_idx != work.snd.send_order.tail;
                     state     <= S_TAIL;
@@ -969,11 +985,16 @@ module isz_loss #(
           scan_next     <= desc_rsp_rdata.next;
           scan_last     <= scan_idx == work.snd.send_order.tail;
         end
-        if (scan_go) begin
-          scan_idx <= scan_next;
-          if (!scan_received) scan_prev <= scan_idx;
-          else if (scan_last) work.snd.send_order.tail <= scan_prev;
-          if (scan_received) work.snd.rto_backoff <= '0;
+        // A kept descriptor becomes the link target once the link before it is written
+        if (scan_go && scan_received) begin
+          scan_idx                 <= scan_next;
+          work.snd.rto_backoff     <= '0;
+          if (scan_last) work.snd.send_order.tail <= scan_prev;
+        end
+        if ((scan_go && !scan_received && !scan_linking) ||
+            (scan_step == R_LINK && desc_req_ready && !scan_received)) begin
+          scan_prev <= scan_idx;
+          scan_idx  <= scan_next;
         end
       end
 
