@@ -955,8 +955,8 @@ async def loss_requeue_full(dut):
 
 @cocotb.test()
 async def loss_walk_timing(dut):
-    """Measure one follow-up that frees four descriptors and stops at the fifth, and a stream of
-    follow-ups on four connections."""
+    """Measure one follow-up that frees four descriptors and stops at the fifth, a stream of
+    follow-ups on four connections, and one follow-up that frees six behind a kept head."""
     tb = LossHarness(dut, seed=6)
     await tb.start()
     t1 = tb.now() & 0xFFFFFFFF
@@ -980,6 +980,21 @@ async def loss_walk_timing(dut):
     cocotb.log.info("three follow-ups on three connections: %d cycles", spent)
     assert len(tb.desc_freed) == 12
     assert spent <= 3 * 30
+
+    cocotb.log.info("a follow-up freeing six behind a kept head")
+    tb.desc_freed.clear()
+    conn = 1
+    active(tb, conn, srtt=1000, rack_t1=t1 + 6, rack_rtt=100)
+    tb.send_list(conn, [dict(st=dict(conn=conn, psn=p), dyn=dict(send_t1=t1 + p))
+                        for p in range(7)], first=4)
+    tb.set_ctx(conn, peer=dict(rcv_base=0, ack_base=0, rcv_bitmap=0b1111110))
+    fu = len(tb.fu_cycles)
+    tb.follow_up(conn)
+    await tb.settle()
+    latency = tb.rel_cycles[-1] - tb.fu_cycles[fu]
+    cocotb.log.info("follow-up freeing six behind a kept head: %d cycles", latency)
+    assert len(tb.desc_freed) == 6
+    assert latency <= 50
 
 
 @cocotb.test()
