@@ -415,6 +415,7 @@ module isz_loss #(
   logic                             scan_end;
   logic                             scan_done;
   logic                             scan_linking;
+  logic                             scan_freed;
   logic                             scan_start;
   logic                             scan_go;
   logic                             scan_free;
@@ -644,6 +645,7 @@ module isz_loss #(
       scan_step     <= R_READ;
       scan_done     <= 1'b0;
       scan_linking  <= 1'b0;
+      scan_freed    <= 1'b0;
       tail_read     <= 1'b0;
       tail_issued   <= 1'b0;
       active        <= 1'b0;
@@ -692,6 +694,7 @@ module isz_loss #(
         retx_prev_valid <= 1'b0;
         scan_step <= R_READ;
         scan_linking <= 1'b0;
+        scan_freed <= 1'b0;
         fetch_pending <= load_view.snd.send_order.valid;
         walk_end <= !load_view.snd.send_order.valid;
         state         <= load_view.ctl.state != CONN_ACTIVE ? S_RELEASE :
@@ -862,10 +865,10 @@ module isz_loss #(
                   steps     <= steps + 1'b1;
                   scan_done <= scan_end;
                   if (steps == 4'(MAX_STEPS - 1) && !scan_last && (scan_received || scan_onward) &&
-                      (progress || moved || scan_received))
+                      (progress || moved || scan_freed || scan_received))
                     more <= 1'b1;
                   if (scan_received) begin
-                    progress     <= 1'b1;
+                    scan_freed   <= 1'b1;
                     scan_linking <= 1'b1;
                   end
                   if (scan_link_now) begin
@@ -987,8 +990,7 @@ module isz_loss #(
         end
         // A kept descriptor becomes the link target once the link before it is written
         if (scan_go && scan_received) begin
-          scan_idx                 <= scan_next;
-          work.snd.rto_backoff     <= '0;
+          scan_idx <= scan_next;
           if (scan_last) work.snd.send_order.tail <= scan_prev;
         end
         if ((scan_go && !scan_received && !scan_linking) ||
