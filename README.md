@@ -133,6 +133,7 @@ module and do not fail `make test`.
 | timer arms | Every timer request carries an order stamp taken when it is queued, and the wheel takes the oldest of its four sources first, so an arm and a cancel of one timer reach it in the order of the locks they were decided under (`dv/unit/timer_wheel` `test_arm_order`). That each unit queues its request before it releases its lock was checked by reading the RTL, not by an assertion, and the order test models the four queues rather than the real units. An immediate arm can still be pushed back by an arm for a later deadline decided under a later lock, which delays the walk to that deadline. The stamp merge and the two-bit pool-wait membership have not been synthesized or timed. |
 | order-wait NACK on the retransmit list | Found by reading the RTL: an order-wait NACK for a copy already on the retransmit list does not hold it. |
 | loss recovery, read | Pull data on the retransmit list that the peer reports received is freed only after its resend, because the send-order walk frees its TTT entry, and a follow-up looks at no more than eight entries of the retransmit list. Behind a send-order head that is neither received nor lost, received pull data also waits until it reaches the head. A descriptor there is freed only once the head moves when it lies behind more than seven such descriptors, or when it was resent after the peer received an earlier copy and nothing sent later has been reported. |
+| retransmit limit on an ordered connection | `test_retransmit_limit` (`dv/top/test_lossy.py`) fails: push b:107 rsn 15 (PSN 11) is sent three times, a:224 neither takes a copy nor answers one with an order-wait NACK while earlier RSNs of the ordered connection are refused, and the push completes `RETRY_EXHAUSTED` at the test's retransmit limit of 2. The test passed before loss recovery began to free descriptors behind a kept send-order head, which changed the timing of that connection. Why the copies are neither taken nor refused with a NACK was not traced. The test is not marked in `KNOWN_ISSUES`, so `make test` fails on it. |
 | probe wakes | When the newest packet has reached `retx_limit`, loss recovery still marks a probe due every `probe_min_ns` and wakes the scheduler, which then sends nothing, so a connection that gives up costs a walk and an empty transmit event every probe interval until the retransmit timeout ends it. |
 | loss walk length | Since the tail-loss probe, every walk that stops with packets in flight reads the tail descriptor. In `test_psn_wrap_edge_loss` the pushes then left 1.2 to 1.7 us later than before, the data window no longer filled with the default 4 us reorder window (peak 121 of 128, where the earlier build had 180 ns to spare), and the test now sets an 8 us reorder window. Whether the longer walk or changed congestion-window results slow the stream was not traced. A connection counts as having an RTT sample when `rack_t1` is not zero, so a sample sent at time 0 is taken as none. |
 | lost-NACK query | While the peer's acknowledged base trails, a resend arms the shared retransmit timer for `rto_min_ns` after it leaves, and that deadline replaces the lost-NACK time until the timer fires. A NACK query can therefore come up to `rto_min_ns` late. No test measures the query time. |
