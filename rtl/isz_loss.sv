@@ -988,11 +988,12 @@ module isz_loss #(
           scan_next     <= desc_rsp_rdata.next;
           scan_last     <= scan_idx == work.snd.send_order.tail;
         end
-        // A kept descriptor becomes the link target once the link before it is written
         if (scan_go && scan_received) begin
           scan_idx <= scan_next;
           if (scan_last) work.snd.send_order.tail <= scan_prev;
         end
+
+        // A kept descriptor becomes the link target once the link before it is written
         if ((scan_go && !scan_received && !scan_linking) ||
             (scan_step == R_LINK && desc_req_ready && !scan_received)) begin
           scan_prev <= scan_idx;
