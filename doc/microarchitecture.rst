@@ -512,6 +512,10 @@ Received header (``isz_rx_proc``)
    clear ``tx_blocked`` and wake the scheduler, send one rate event and
    queue one follow-up. An ACK whose follow-up finds the queue full arms
    ``TK_RETX`` for the present instead, and the fire runs the same walk.
+   An ACK or an RNR or CIE NACK that carries a retry receipt reserves its
+   follow-up place and hands the receipt to the walk in the follow-up's
+   note, because the next receipt replaces the one in PEER. Two receipts
+   never merge into one follow-up.
    NACKs act on the ITT entry whose index, RSN and
    attempt they echo. A CIE NACK writes its status and code into the entry,
    sets ``ITT_RESYNC_WAIT`` and queues the entry on ``rnr_q`` for its
@@ -526,10 +530,28 @@ Received header (``isz_rx_proc``)
 ACK follow-up (``isz_loss``)
    Walk the send-order list from its head: free every descriptor the peer
    reports received (acknowledged for a retry or resync, or matched by the
-   retry report), move a lost one to the retransmit list, and stop at the
-   first one that is neither. Then call the completion walk and release. A
-   resync past the retransmit limit sets RECLAIMING and sends a reclaim
-   request to ``isz_txn``, which bumps the generation when its walk starts.
+   retry receipt in PEER or in the follow-up), move a lost one to the
+   retransmit list, and stop at the first one that is neither. Then call
+   the completion walk and release. A resync past the retransmit limit sets
+   RECLAIMING and sends a reclaim request to ``isz_txn``, which bumps the
+   generation when its walk starts.
+
+   From that kept head the walk steps on along the list, one read ahead. It
+   frees every descriptor the peer reports received and links the last kept
+   one past each run of freed ones with one write. When it frees the tail,
+   the tail moves back to the last kept one instead.
+   Lost descriptors there stay for the head walk, and so does received pull
+   data, whose TTT entry the head walk frees. The walk goes past a kept
+   descriptor only while that one was sent no later than ``rack_t1`` or is
+   held by an order-wait NACK, because a packet sent after the newest one
+   the peer reported can only be reported through an earlier copy. An
+   in-order stream therefore reads nothing past its head. Both parts share
+   the eight steps of one lock. A walk that runs out of steps behind the
+   head re-queues itself only when it freed or moved a descriptor, so each
+   re-queued walk has shortened the list, and the next one reads the kept
+   descriptors again from the head. A receipt in the follow-up goes with
+   the re-queued walk. A descriptor behind more than seven kept ones is
+   therefore freed only once the head moves.
 
    Before the send-order walk, the unit steps along the retransmit list
    (up to eight entries) and frees each entry the peer reports received,
@@ -865,14 +887,15 @@ select of the two.
      - Output queues
      - the ports
    * - follow-up notes
-     - 16 x 74
-     - Order-wait notes of the follow-up queue
+     - 16 x 102
+     - Order-wait notes and retry receipts of the follow-up queue
      - the port
 
 The output queues in RAM have 16 places so that every pointer value is an
 address, and the reservations keep them at ten entries. The follow-up queue
 keeps the connection and note flag of each entry in flops, because a
-follow-up merges into a waiting one of the same connection.
+follow-up merges into a waiting one of the same connection. A retry receipt
+counts as a note.
 
 Timer wheel
 -----------
