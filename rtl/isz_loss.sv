@@ -104,9 +104,11 @@ module isz_loss #(
   localparam int WAKE_LEVEL_W = $clog2(WAKE_DEPTH + 1);
   localparam logic [2:0] FINISH_LAST = 3'd5;
 
+  // A resumed walk goes on from the scan cursor that its walk before it left
   typedef struct packed {
     conn_t    conn;
     logic     fire;
+    logic     resume;
     fu_note_t note;
   } loss_evt_t;
 
@@ -348,6 +350,7 @@ module isz_loss #(
   logic             probe_now;
   logic             tail_read;
   logic             tail_issued;
+  logic             tail_done;
   logic             tail_received;
   t1_t              tail_t1;
 
@@ -422,6 +425,11 @@ module isz_loss #(
   logic                             scan_free;
   logic                             scan_link_now;
   logic                             scan_fetch;
+  logic                             scan_anchor;
+  logic                             scan_pull;
+  logic                             scan_ran;
+  logic                             scan_cut;
+  pidx_t                            scan_ttt_idx;
 
   assign note_itt_found = itt_rsp_rdata.st.conn == evt.conn &&
       itt_rsp_rdata.st.rsn == evt.note.rsn && 32'(itt_rsp_rdata.dyn.desc_idx) < POOL_DEPTH &&
@@ -452,7 +460,8 @@ module isz_loss #(
   assign scan_start = stopped && cur_idx != work.snd.send_order.tail &&
       steps != 4'(MAX_STEPS) && (cur.dyn.order_hold ||
       (sampled && t1_before_eq(cur.dyn.send_t1, work.snd.rack_t1)));
-  assign scan_go = state == S_SCAN && scan_step == R_DECIDE && (!scan_received || free_room);
+  assign scan_go = state == S_SCAN && scan_step == R_DECIDE && ops_done &&
+      (!scan_received || free_room);
   assign scan_free = scan_go && scan_received;
   assign scan_end = scan_last || (!scan_received && !scan_onward) ||
       steps == 4'(MAX_STEPS - 1);
@@ -648,7 +657,11 @@ module isz_loss #(
       scan_done     <= 1'b0;
       scan_linking  <= 1'b0;
       scan_freed    <= 1'b0;
+      scan_anchor   <= 1'b0;
+      scan_ran      <= 1'b0;
+      scan_cut      <= 1'b0;
       tail_read     <= 1'b0;
+      tail_done     <= 1'b0;
       tail_issued   <= 1'b0;
       active        <= 1'b0;
       steps         <= '0;
@@ -697,11 +710,47 @@ module isz_loss #(
         scan_step <= R_READ;
         scan_linking <= 1'b0;
         scan_freed <= 1'b0;
+        scan_anchor <= 1'b0;
+        scan_ran <= 1'b0;
+        scan_cut <= 1'b0;
+        tail_done <= 1'b0;
         fetch_pending <= load_view.snd.send_order.valid;
         walk_end <= !load_view.snd.send_order.valid;
         state         <= load_view.ctl.state != CONN_ACTIVE ? S_RELEASE :
             pend_evt.note.valid ? S_NOTE : load_view.snd.retx.valid ? S_RETX : S_WALK;
       end else begin
+        // Pool operations of a decided step, in the walk and the scan
+        if (desc_cur_go) todo.desc_cur <= 1'b0;
+        if (desc_link_go) todo.desc_link <= 1'b0;
+        if (itt_read_go) begin
+          todo.itt_read <= 1'b0;
+          itt_wait      <= 1'b1;
+        end
+        if (itt_rsp_valid && itt_wait) begin
+          itt_wait       <= 1'b0;
+          todo.itt_write <= itt_found;
+        end
+        if (itt_write_go) todo.itt_write <= 1'b0;
+        if (ttt_read_go) begin
+          todo.ttt_read <= 1'b0;
+          ttt_wait      <= 1'b1;
+        end
+        if (ttt_rsp_valid && ttt_wait) begin
+          ttt_wait <= 1'b0;
+          todo.ttt_entry <= ttt_found;
+          todo.ttt_free <= ttt_found;
+          todo.ttt_prev  <= ttt_found && work.txn.ttt_list.head != cur_new.st.ttt_idx &&
+            work.txn.ttt_list.tail != cur_new.st.ttt_idx;
+          todo.ttt_next  <= ttt_found && work.txn.ttt_list.head != cur_new.st.ttt_idx &&
+            work.txn.ttt_list.tail != cur_new.st.ttt_idx;
+        end
+        if (ttt_write_go) begin
+          if (todo.ttt_entry) todo.ttt_entry <= 1'b0;
+          else if (todo.ttt_prev) todo.ttt_prev <= 1'b0;
+          else todo.ttt_next <= 1'b0;
+        end
+        if (ttt_free_go) todo.ttt_free <= 1'b0;
+
         case (state)
           S_NOTE: begin
             case (note_step)
@@ -763,38 +812,6 @@ module isz_loss #(
             if (rsp_now && read_discard) read_discard <= 1'b0;
             if (rsp_keep) cur_valid <= 1'b1;
 
-            // Pool operations of the decided step
-            if (desc_cur_go) todo.desc_cur <= 1'b0;
-            if (desc_link_go) todo.desc_link <= 1'b0;
-            if (itt_read_go) begin
-              todo.itt_read <= 1'b0;
-              itt_wait      <= 1'b1;
-            end
-            if (itt_rsp_valid && itt_wait) begin
-              itt_wait       <= 1'b0;
-              todo.itt_write <= itt_found;
-            end
-            if (itt_write_go) todo.itt_write <= 1'b0;
-            if (ttt_read_go) begin
-              todo.ttt_read <= 1'b0;
-              ttt_wait      <= 1'b1;
-            end
-            if (ttt_rsp_valid && ttt_wait) begin
-              ttt_wait <= 1'b0;
-              todo.ttt_entry <= ttt_found;
-              todo.ttt_free <= ttt_found;
-              todo.ttt_prev  <= ttt_found && work.txn.ttt_list.head != cur_new.st.ttt_idx &&
-                work.txn.ttt_list.tail != cur_new.st.ttt_idx;
-              todo.ttt_next  <= ttt_found && work.txn.ttt_list.head != cur_new.st.ttt_idx &&
-                work.txn.ttt_list.tail != cur_new.st.ttt_idx;
-            end
-            if (ttt_write_go) begin
-              if (todo.ttt_entry) todo.ttt_entry <= 1'b0;
-              else if (todo.ttt_prev) todo.ttt_prev <= 1'b0;
-              else todo.ttt_next <= 1'b0;
-            end
-            if (ttt_free_go) todo.ttt_free <= 1'b0;
-
             // Decide the current descriptor
             if (decide) begin
               steps     <= steps + 1'b1;
@@ -851,6 +868,8 @@ module isz_loss #(
               end
               tail_read   <= stopped && cur_idx != work.snd.send_order.tail;
               tail_issued <= 1'b0;
+              scan_ran    <= scan_start;
+              scan_anchor <= evt.resume && work.snd.scan_valid;
               state       <= scan_start ? S_SCAN : S_TAIL;
             end
           end
@@ -864,14 +883,19 @@ module isz_loss #(
               R_WAIT: if (desc_rsp_valid) scan_step <= R_DECIDE;
               R_DECIDE: begin
                 if (scan_go) begin
-                  steps     <= steps + 1'b1;
-                  scan_done <= scan_end;
+                  steps       <= steps + 1'b1;
+                  scan_done   <= scan_end;
+                  scan_anchor <= 1'b0;
+                  // Go on in a resumed walk only past the point this one started from
                   if (steps == 4'(MAX_STEPS - 1) && !scan_last && (scan_received || scan_onward) &&
-                      (progress || moved || scan_freed || scan_received))
-                    more <= 1'b1;
+                      (progress || moved || scan_freed || scan_received || !scan_anchor)) begin
+                    more     <= 1'b1;
+                    scan_cut <= 1'b1;
+                  end
                   if (scan_received) begin
-                    scan_freed   <= 1'b1;
-                    scan_linking <= 1'b1;
+                    scan_freed    <= 1'b1;
+                    scan_linking  <= 1'b1;
+                    todo.ttt_read <= scan_pull;
                   end
                   if (scan_link_now) begin
                     scan_step <= R_LINK;
@@ -898,9 +922,11 @@ module isz_loss #(
           end
 
           // Read the send time of the tail, from which the probe wait runs
+          // Wait as well for the TTT free of pull data that the scan freed last
           S_TAIL: begin
             if (desc_req_valid && desc_req_ready) tail_issued <= 1'b1;
-            if (!tail_read || desc_rsp_valid) state <= S_FINISH;
+            if (desc_rsp_valid) tail_done <= 1'b1;
+            if ((!tail_read || tail_done || desc_rsp_valid) && ops_done) state <= S_FINISH;
           end
 
           S_FINISH: begin
@@ -938,6 +964,21 @@ module isz_loss #(
       sample_end <= load_view.snd.rack_t1 + t1_t'(load_view.snd.rack_rtt);
     end
 
+    if (itt_rsp_valid && itt_wait) itt_data <= itt_rsp_rdata;
+    if (ttt_rsp_valid && ttt_wait) begin
+      ttt_data <= ttt_rsp_rdata;
+      if (ttt_found) begin
+        // Unlink the pull-data entry from the TTT list
+        work.txn.ttt_count <= work.txn.ttt_count - 1'b1;
+        if (work.txn.ttt_list.head == cur_new.st.ttt_idx && work.txn.ttt_list.tail == cur_new.st.ttt_idx)
+          work.txn.ttt_list.valid <= 1'b0;
+        else if (work.txn.ttt_list.head == cur_new.st.ttt_idx)
+          work.txn.ttt_list.head <= ttt_rsp_rdata.list_next;
+        else if (work.txn.ttt_list.tail == cur_new.st.ttt_idx)
+          work.txn.ttt_list.tail <= ttt_rsp_rdata.list_prev;
+      end
+    end
+
     case (state)
       // Clear the count of the refused copy and hold it until rto_min_ns from now. The send time
       // keeps the end of the hold, because the refused copy never draws an echo.
@@ -952,6 +993,12 @@ module isz_loss #(
       end
 
       S_TAIL: begin
+        // Leave the cursor at the last kept descriptor of a scan that ran out of steps
+        if (scan_ran) begin
+          work.snd.scan_valid <= scan_cut;
+          work.snd.scan_from  <= scan_prev;
+        end
+
         // The head is lost at the earlier of its RACK loss time and its timeout
         loss_wait <= cur_before_rack && 32'(rack_sum) < (progress ? 32'(rto_base) : rto) ?
             t1_t'(rack_sum) : (progress ? t1_t'(rto_base) : rto);
@@ -985,16 +1032,20 @@ module isz_loss #(
       end
 
       S_SCAN: begin
+        // The cursor that a resumed walk starts from is kept, whatever the peer reports now
         if (scan_step == R_WAIT && desc_rsp_valid) begin
-          // Pull data keeps its TTT entry until the send-order walk frees both
-          scan_received <= judge_received && desc_rsp_rdata.st.ptype != PT_PULL_DATA;
-          scan_onward   <= desc_rsp_rdata.dyn.order_hold || (sampled &&
+          scan_received <= !scan_anchor && judge_received;
+          scan_onward   <= scan_anchor || desc_rsp_rdata.dyn.order_hold || (sampled &&
               t1_before_eq(desc_rsp_rdata.dyn.send_t1, work.snd.rack_t1));
+          scan_pull     <= desc_rsp_rdata.st.ptype == PT_PULL_DATA &&
+              32'(desc_rsp_rdata.st.ttt_idx) < POOL_DEPTH;
+          scan_ttt_idx  <= desc_rsp_rdata.st.ttt_idx;
           scan_next     <= desc_rsp_rdata.next;
           scan_last     <= scan_idx == work.snd.send_order.tail;
         end
         if (scan_go && scan_received) begin
-          scan_idx <= scan_next;
+          scan_idx           <= scan_next;
+          cur_new.st.ttt_idx <= scan_ttt_idx;
           if (scan_last) work.snd.send_order.tail <= scan_prev;
         end
 
@@ -1023,20 +1074,6 @@ module isz_loss #(
           cur_hold_over   <= judge_hold_over;
           cur_age         <= judge_age;
         end
-        if (itt_rsp_valid && itt_wait) itt_data <= itt_rsp_rdata;
-        if (ttt_rsp_valid && ttt_wait) begin
-          ttt_data <= ttt_rsp_rdata;
-          if (ttt_found) begin
-            // Unlink the pull-data entry from the TTT list
-            work.txn.ttt_count <= work.txn.ttt_count - 1'b1;
-            if (work.txn.ttt_list.head == cur_new.st.ttt_idx && work.txn.ttt_list.tail == cur_new.st.ttt_idx)
-              work.txn.ttt_list.valid <= 1'b0;
-            else if (work.txn.ttt_list.head == cur_new.st.ttt_idx)
-              work.txn.ttt_list.head <= ttt_rsp_rdata.list_next;
-            else if (work.txn.ttt_list.tail == cur_new.st.ttt_idx)
-              work.txn.ttt_list.tail <= ttt_rsp_rdata.list_prev;
-          end
-        end
 
         if (decide) begin
           cur_new  <= cur;
@@ -1047,6 +1084,7 @@ module isz_loss #(
             // Pop the send-order head
             work.snd.send_order.head <= cur.next;
             if (work.snd.send_order.tail == cur_idx) work.snd.send_order.valid <= 1'b0;
+            if (work.snd.scan_from == cur_idx) work.snd.scan_valid <= 1'b0;
           end
           if (cur_received) begin
             work.snd.rto_backoff <= '0;
@@ -1076,7 +1114,7 @@ module isz_loss #(
 
         if (walk_end && ops_done && !read_out) begin
           scan_prev <= cur_idx;
-          scan_idx  <= cur.next;
+          scan_idx  <= evt.resume && work.snd.scan_valid ? work.snd.scan_from : cur.next;
           if (!failed && !limit_hit) begin
             // Leave the timer to a resend waiting on the retransmit list, so its timeout runs from
             // its own send and not from the lost-NACK time
@@ -1167,6 +1205,7 @@ module isz_loss #(
   assign requeue_push    = rel_valid && active && more;
   assign requeue_in.conn = evt.conn;
   assign requeue_in.fire = 1'b0;
+  assign requeue_in.resume = scan_cut || (evt.resume && !scan_ran);
   // Keep the walk's receipt, whose retry may lie in the part left to walk
   always_comb begin
     requeue_in.note         = '0;
@@ -1311,7 +1350,7 @@ module isz_loss #(
 
   a_ops_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      todo != '0 |-> state == S_WALK);
+      todo != '0 |-> state inside {S_WALK, S_SCAN, S_TAIL});
 
   a_walk_lock_held :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cw_req_valid |-> active);

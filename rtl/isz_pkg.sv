@@ -343,6 +343,8 @@ package isz_pkg;
     t1_t         last_ack_time;
     logic        query_pending;
     logic        probe_pending;
+    logic        scan_valid;
+    pidx_t       scan_from;
     logic [4:0]  reserved;
   } ctx_snd_t;
 

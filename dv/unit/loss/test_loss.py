@@ -805,7 +805,7 @@ async def loss_free_behind_kept_head(dut):
 @cocotb.test()
 async def loss_free_behind_request(dut):
     """Ten pushes reported received by the base behind an unreported pull request are freed over
-    two walks, and the walk ends once nothing more can be freed."""
+    two walks, and a walk that runs out of steps behind held copies is resumed where it stopped."""
     tb = LossHarness(dut, seed=15, conns=8, backpressure=0.2)
     await tb.start()
     t1 = tb.now() & 0xFFFFFFFF
@@ -822,7 +822,7 @@ async def loss_free_behind_request(dut):
     assert ctx["snd"]["send_order"] == dict(head=idxs[0], tail=idxs[0], valid=1)
     assert len(tb.cw_calls) == 2
 
-    cocotb.log.info("eight held copies leave a walk without a free, and it is not re-queued")
+    cocotb.log.info("behind eight held copies, a resumed walk frees the received one")
     tb.desc_freed.clear()
     calls = len(tb.cw_calls)
     active(tb, 2, srtt=1000, rack_t1=t1 + 20, rack_rtt=100)
@@ -833,8 +833,10 @@ async def loss_free_behind_request(dut):
     tb.set_ctx(2, peer=dict(rcv_base=0, ack_base=0, rcv_bitmap=1 << 8))
     tb.follow_up(2)
     await tb.settle()
-    assert tb.desc_freed == [] and len(tb.cw_calls) == calls + 1
-    assert list_order(tb, tb.get_ctx(2)["snd"]["send_order"]) == idxs
+    assert tb.desc_freed == [idxs[8]] and len(tb.cw_calls) == calls + 2
+    ctx = tb.get_ctx(2)
+    assert list_order(tb, ctx["snd"]["send_order"]) == idxs[:8]
+    assert ctx["snd"]["scan_valid"] == 0
 
 
 @cocotb.test()
@@ -1028,6 +1030,72 @@ async def loss_resend_arms_while_trailing(dut):
     await tb.settle()
     assert tb.get_ctx(3)["snd"]["retx_timer_armed"] == 1
     assert abs(tb.out["arm"][-1]["deadline"] - now - (timeout - 3000)) < 300
+
+
+@cocotb.test()
+async def loss_scan_resume(dut):
+    """Received pull data behind a kept head frees its TTT entry, a long run of held copies is
+    crossed by resumed walks, and the cursor is dropped when the head walk pops it."""
+    tb = LossHarness(dut, seed=17, conns=8, backpressure=0.2)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+
+    cocotb.log.info("pull data reported received behind an unreported push")
+    active(tb, 1, srtt=1000, rack_t1=t1 + 10, rack_rtt=100)
+    for idx, prev, nxt in ((4, 0, 5), (5, 4, 6), (6, 5, 0)):
+        tb.ttt.put(idx, st=dict(conn=1), dyn=dict(state=E["TTT_PULL_SENT"]),
+                   list_prev=prev, list_next=nxt)
+    tb.set_ctx(1, txn=dict(ttt_list=dict(head=4, tail=6, valid=1), ttt_count=3))
+    idxs = tb.send_list(1, [
+        dict(st=dict(psn=0), dyn=dict(send_t1=t1)),
+        dict(st=dict(psn=1, ptype=E["PT_PULL_DATA"], ttt_idx=5), dyn=dict(send_t1=t1 + 1)),
+        dict(st=dict(psn=2), dyn=dict(send_t1=t1 + 2)),
+        dict(st=dict(psn=3, ptype=E["PT_PULL_DATA"], ttt_idx=6), dyn=dict(send_t1=t1 + 3)),
+    ])
+    tb.set_ctx(1, peer=dict(rcv_base=0, ack_base=0, rcv_bitmap=0b1110))
+    tb.follow_up(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    cocotb.log.info("freed %s, TTT freed %s", tb.desc_freed, tb.ttt_freed)
+    assert tb.desc_freed == idxs[1:]
+    assert tb.ttt_freed == [5, 6]
+    assert ctx["txn"]["ttt_list"] == dict(head=4, tail=4, valid=1) and ctx["txn"]["ttt_count"] == 1
+    assert tb.ttt.get(4)["list_next"] == 6
+    assert ctx["snd"]["send_order"] == dict(head=idxs[0], tail=idxs[0], valid=1)
+
+    cocotb.log.info("twenty held copies with every third one reported received")
+    tb.desc_freed.clear()
+    calls = len(tb.cw_calls)
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 2, srtt=1000, rack_t1=t1 + 30, rack_rtt=100)
+    idxs = tb.send_list(2, [dict(st=dict(conn=2, psn=p), dyn=dict(send_t1=t1 + p))
+                            for p in range(21)], first=8)
+    received = [p for p in range(21) if p % 3 == 2]
+    tb.set_ctx(2, peer=dict(rcv_base=0, ack_base=0, rcv_bitmap=sum(1 << p for p in received)))
+    tb.follow_up(2)
+    await tb.settle()
+    ctx = tb.get_ctx(2)
+    cocotb.log.info("freed %s over %d walks, send order %s", tb.desc_freed,
+                    len(tb.cw_calls) - calls, ctx["snd"]["send_order"])
+    assert tb.desc_freed == [idxs[p] for p in received]
+    assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[p] for p in range(21)
+                                                        if p not in received]
+    assert ctx["snd"]["scan_valid"] == 0
+
+    cocotb.log.info("a popped cursor is dropped, and a new event scans from the head")
+    tb.desc_freed.clear()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 3, srtt=1000, rack_t1=t1 + 10, rack_rtt=100)
+    idxs = tb.send_list(3, [dict(st=dict(conn=3, psn=40 + p), dyn=dict(send_t1=t1 + p))
+                            for p in range(4)], first=1)
+    tb.set_ctx(3, snd=dict(scan_valid=1, scan_from=idxs[0]),
+               peer=dict(rcv_base=41, ack_base=40, rcv_bitmap=0b100))
+    tb.follow_up(3)
+    await tb.settle()
+    ctx = tb.get_ctx(3)
+    assert tb.desc_freed == [idxs[0], idxs[3]]
+    assert list_order(tb, ctx["snd"]["send_order"]) == idxs[1:3]
+    assert ctx["snd"]["scan_valid"] == 0
 
 
 def test_loss():
