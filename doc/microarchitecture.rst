@@ -132,7 +132,7 @@ the others:
   release at a time into the dirty copy.
 
 A shared buffer cannot replace the per-port ones. Six releases a cycle of up
-to 1,843 bits each need six write ports somewhere, and a macro gives one. A
+to 1,858 bits each need six write ports somewhere, and a macro gives one. A
 shared skid of two entries loses data as soon as three ports release into one
 slice in two cycles running, and a store that limited how many ports may hold
 locks in a slice to what a skid can take would stall the pipelines.
@@ -537,21 +537,26 @@ ACK follow-up (``isz_loss``)
    generation when its walk starts.
 
    From that kept head the walk steps on along the list, one read ahead. It
-   frees every descriptor the peer reports received and links the last kept
-   one past each run of freed ones with one write. When it frees the tail,
-   the tail moves back to the last kept one instead.
-   Lost descriptors there stay for the head walk, and so does received pull
-   data, whose TTT entry the head walk frees. The walk goes past a kept
-   descriptor only while that one was sent no later than ``rack_t1`` or is
-   held by an order-wait NACK, because a packet sent after the newest one
-   the peer reported can only be reported through an earlier copy. An
-   in-order stream therefore reads nothing past its head. Both parts share
-   the eight steps of one lock. A walk that runs out of steps behind the
-   head re-queues itself only when it freed or moved a descriptor, so each
-   re-queued walk has shortened the list, and the next one reads the kept
-   descriptors again from the head. A receipt in the follow-up goes with
-   the re-queued walk. A descriptor behind more than seven kept ones is
-   therefore freed only once the head moves.
+   frees every descriptor the peer reports received, pull data with its TTT
+   entry, and links the last kept one past each run of freed ones with one
+   write. When it frees the tail, the tail moves back to the last kept one
+   instead. Lost descriptors there stay for the head walk. The walk goes
+   past a kept descriptor only while that one was sent no later than
+   ``rack_t1`` or is held by an order-wait NACK, because a packet sent after
+   the newest one the peer reported can only be reported through an earlier
+   copy. An in-order stream therefore reads nothing past its head.
+
+   Both parts share the eight steps of one lock. A walk that runs out of
+   steps behind the head leaves a cursor at the last kept descriptor it read
+   (``scan_valid`` and ``scan_from`` in SND) and re-queues itself with its
+   receipt. The re-queued walk takes the head again and then goes on from
+   the cursor, which it reads as kept. A walk that a follow-up or a fire
+   starts scans from the head instead, because its peer state may report
+   descriptors ahead of the cursor. The head walk drops the cursor when it
+   pops the cursor's descriptor, and a scan leaves the cursor set only when
+   it ran out of steps. Each re-queued walk therefore ends past the point it
+   started from, and a run of kept descriptors costs one walk per seven of
+   them.
 
    Before the send-order walk, the unit steps along the retransmit list
    (up to eight entries) and frees each entry the peer reports received,
@@ -871,7 +876,7 @@ select of the two.
      - RWIN, peer bases, ``srtt``
      - stage A
    * - slot views
-     - 8 x 1,843
+     - 8 x 1,858
      - Receive view
      - stage C
    * - data and request maps

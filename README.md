@@ -124,7 +124,7 @@ Failing tests are marked as known issues in the `KNOWN_ISSUES` table of their
 module and do not fail `make test`. The mark covers only a failed check, so a
 marked test whose harness does not build or whose simulation crashes still fails.
 
-| area | The 256-connection build is about 350,400 standard cells (`make synth`, with the scheduler's figure from its own run after its cut), under 400,000. The context store is 62,186, over its 60,000, because three ports (receive, transmit, configuration) see the whole context, five ports keep release buffers, and the transmit port's passing grant pick added about 1,500. The scheduler is 59,436, 564 under its budget. The context is 1,843 bits against a budget of about 1,300. The 2,048-connection build was not synthesized again after these changes. |
+| area | The 256-connection build is about 350,400 standard cells (`make synth`, with the scheduler's figure from its own run after its cut), under 400,000. The context store is 62,186, over its 60,000, because three ports (receive, transmit, configuration) see the whole context, five ports keep release buffers, and the transmit port's passing grant pick added about 1,500. The scheduler is 59,436, 564 under its budget. The context is 1,858 bits against a budget of about 1,300, of which the scan cursor of loss recovery takes 14. The 2,048-connection build was not synthesized again after these changes. |
 |---|---|
 | throughput target | `test_throughput` fails: 0.175 and 0.172 TX, 0.166 and 0.158 RX packets per cycle over the 200,000-cycle window against 0.25, falling from about 0.235 in its first 10,000 cycles. Loss recovery serves one walk at a time, 0.047 a cycle at about 21 cycles each. Its follow-up queue is full in 98 % of cycles, so headers that need a follow-up place hold the receive port (stalled in 84 % of cycles), and retransmit-timer fires wait at the timer wheel's output in 93 % of cycles, so ACK-timer and retransmit-timer fires were seen 32 and 50 us after their deadlines. The receive backlog raises RTT samples to about 170 us and windows fall below one packet. In the drain, 11 transactions on a:352, b:563 and b:611 wait on pacing intervals of 215 to 434 us, longer than the watchdog's 41,000 cycles. They are paced, not stranded: scheduler membership, `tx_blocked`, the pool-wait lists and the retransmit timer were traced for each of them. ACKs that answer NACK queries echo an old T1, so the RTT estimate keeps rising while a connection is idle. An earlier run stopped at 800,660 ns on the scheduler assertion `a_claim_from_data_list`, which these runs did not reach. |
 | pacing target | `test_pacing` fails: 34.4 % of paced pushes within 64 ns of their pacing time, median 429 ns and p99 3,442 ns late, none early. It was 37.4 % (p99 3,229 ns) before the pacing time moved with each departure. That change alone gave 31.9 % (p99 3,974 ns), and the same with a pacing lead of 96 ns and with the earlier hold rule for paced connections, so neither the extra calendar trip nor that rule is the cause, which was not traced further. Headers reach the port 20 to 33 ns after their T1, so the lateness comes from late decisions. Every BACK and EACK reserves a place in the receive processor's timer queue, and a skipped ACK follow-up arms the retransmit timer for now. Those arms keep the timer wheel busy with fires, so ACKs wait up to 2,407 cycles at the receive port (at most 7 with the earlier skips). An earlier build, with skips that left the walk to the retransmit timer, reached 79.8 % (p99 1,289 ns). |
@@ -133,7 +133,7 @@ marked test whose harness does not build or whose simulation crashes still fails
 | cache thrash | `test_cache_thrash_no_probe` (`dv/top/test_hazard.py`) failed at 256 connections, and passed at both sizes in the last CI run, after the transmit port's grants began to pass, which moved the packet timing. It stays listed, because the failure returns whenever the network swaps two pull requests as follows. The network swaps two pull requests of the ordered connection b:20 while an earlier push is still on its way, so A holds the later request and refuses the earlier one with `NK_ORDER_WAIT`. As specified, B resends the refused copy `rto_min_ns` after the NACK, and the test sets that to 1 ms, so the pulls wait past the 41,000-cycle watchdog and the resend fails the check that nothing is resent. With the watchdog raised past 1 ms the run ends at cycle 428,457 with that one resend, and every other check passes. The RTL follows the specification here (`test_order_wait_pull_hold` checks the refusal and the hold), and the test's expectation is still open. |
 | timer arms | Every timer request carries an order stamp taken when it is queued, and the wheel takes the oldest of its four sources first, so an arm and a cancel of one timer reach it in the order of the locks they were decided under (`dv/unit/timer_wheel` `test_arm_order`). That each unit queues its request before it releases its lock was checked by reading the RTL, not by an assertion, and the order test models the four queues rather than the real units. An immediate arm can still be pushed back by an arm for a later deadline decided under a later lock, which delays the walk to that deadline. The stamp merge and the two-bit pool-wait membership have not been synthesized or timed. |
 | order-wait NACK on the retransmit list | Found by reading the RTL: an order-wait NACK for a copy already on the retransmit list does not hold it. |
-| loss recovery, read | Pull data on the retransmit list that the peer reports received is freed only after its resend, because the send-order walk frees its TTT entry, and a follow-up looks at no more than eight entries of the retransmit list. Behind a send-order head that is neither received nor lost, received pull data also waits until it reaches the head. A descriptor there is freed only once the head moves when it lies behind more than seven such descriptors, or when it was resent after the peer received an earlier copy and nothing sent later has been reported. |
+| loss recovery, read | Pull data on the retransmit list that the peer reports received is freed only after its resend, because the send-order walk frees its TTT entry, and a follow-up looks at no more than eight entries of the retransmit list. |
 | probe wakes | When the newest packet has reached `retx_limit`, loss recovery still marks a probe due every `probe_min_ns` and wakes the scheduler, which then sends nothing, so a connection that gives up costs a walk and an empty transmit event every probe interval until the retransmit timeout ends it. |
 | loss walk length | Since the tail-loss probe, every walk that stops with packets in flight reads the tail descriptor. In `test_psn_wrap_edge_loss` the pushes then left 1.2 to 1.7 us later than before, the data window no longer filled with the default 4 us reorder window (peak 121 of 128, where the earlier build had 180 ns to spare), and the test now sets an 8 us reorder window. Whether the longer walk or changed congestion-window results slow the stream was not traced. A connection counts as having an RTT sample when `rack_t1` is not zero, so a sample sent at time 0 is taken as none. |
 | CIE NACK | A push copy already chosen for a resend can still leave once if its transmit event runs in the few cycles before the follow-up of the CIE NACK. A reclaim reports `ST_RECLAIMED` for a push whose CIE status was decided but not yet reported, as the specification says, while a teardown reports the CIE status. A send behind packets in flight, after a walk that found the tail reported received, arms the retransmit timer for the present, which costs one extra walk each time. The bound of 500 ns on a late resend, probe or query in Loss recovery comes from the 70 to 140 ns seen in tests, not from a worst-case count. The new compares in the scheduler's build stage and in loss recovery have not been synthesized. |
