@@ -992,12 +992,7 @@ async def test_nack_rate_before_first_ack(dut):
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues: these fail on the design as it stands
-KNOWN_ISSUES = {
-    "test_eack_frees_behind_head": "pushes reported received behind an unreported push or pull "
-        "request keep their descriptors (DESC_LEVEL 1,017 for 7 pushes, against 1,023)",
-    "test_two_retry_receipts": "retry receipts for two PSNs in consecutive ACKs leave two "
-        "descriptors taken (DESC_LEVEL 1,022 against 1,024), and the second retry is resent twice",
-}
+KNOWN_ISSUES = {}
 
 
 def known(name):
