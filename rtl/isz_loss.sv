@@ -456,9 +456,10 @@ module isz_loss #(
   assign retx_done = retx_last || retx_count == 4'(MAX_STEPS);
 
   // Step past a kept head only while it left no later than the newest packet the peer reported,
-  // because nothing sent after that can have been reported. A held copy carries its hold end.
+  // because nothing sent after that can have been reported. A held copy carries its hold end. A
+  // NACK's receipt moves no echo, so a walk that carries a receipt steps past every kept one.
   assign scan_start = stopped && cur_idx != work.snd.send_order.tail &&
-      steps != 4'(MAX_STEPS) && (cur.dyn.order_hold ||
+      steps != 4'(MAX_STEPS) && (cur.dyn.order_hold || evt.note.receipt.valid ||
       (sampled && t1_before_eq(cur.dyn.send_t1, work.snd.rack_t1)));
   assign scan_go = state == S_SCAN && scan_step == R_DECIDE && ops_done &&
       (!scan_received || free_room);
@@ -1002,12 +1003,15 @@ module isz_loss #(
         // The head is lost at the earlier of its RACK loss time and its timeout
         loss_wait <= cur_before_rack && 32'(rack_sum) < (progress ? 32'(rto_base) : rto) ?
             t1_t'(rack_sum) : (progress ? t1_t'(rto_base) : rto);
+        // A tail sent no later than the newest reported packet is not the newest in flight,
+        // because the scan freed a newer one. RACK covers it, so it takes no probe.
         if (!tail_read) begin
           tail_t1       <= cur.dyn.send_t1;
-          tail_received <= 1'b0;
+          tail_received <= sampled && t1_before_eq(cur.dyn.send_t1, work.snd.rack_t1);
         end else if (desc_rsp_valid) begin
           tail_t1       <= desc_rsp_rdata.dyn.send_t1;
-          tail_received <= judge_received;
+          tail_received <= judge_received ||
+              (sampled && t1_before_eq(desc_rsp_rdata.dyn.send_t1, work.snd.rack_t1));
         end
       end
 
@@ -1035,7 +1039,8 @@ module isz_loss #(
         // The cursor that a resumed walk starts from is kept, whatever the peer reports now
         if (scan_step == R_WAIT && desc_rsp_valid) begin
           scan_received <= !scan_anchor && judge_received;
-          scan_onward   <= scan_anchor || desc_rsp_rdata.dyn.order_hold || (sampled &&
+          scan_onward   <= scan_anchor || desc_rsp_rdata.dyn.order_hold ||
+              evt.note.receipt.valid || (sampled &&
               t1_before_eq(desc_rsp_rdata.dyn.send_t1, work.snd.rack_t1));
           scan_pull     <= desc_rsp_rdata.st.ptype == PT_PULL_DATA &&
               32'(desc_rsp_rdata.st.ttt_idx) < POOL_DEPTH;
@@ -1043,10 +1048,14 @@ module isz_loss #(
           scan_next     <= desc_rsp_rdata.next;
           scan_last     <= scan_idx == work.snd.send_order.tail;
         end
+        // A freed tail was the newest packet in flight, so its probe is no longer owed
         if (scan_go && scan_received) begin
           scan_idx           <= scan_next;
           cur_new.st.ttt_idx <= scan_ttt_idx;
-          if (scan_last) work.snd.send_order.tail <= scan_prev;
+          if (scan_last) begin
+            work.snd.send_order.tail <= scan_prev;
+            work.snd.probe_pending   <= 1'b0;
+          end
         end
 
         // A kept descriptor becomes the link target once the link before it is written

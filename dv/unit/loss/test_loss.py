@@ -1098,6 +1098,72 @@ async def loss_scan_resume(dut):
     assert ctx["snd"]["scan_valid"] == 0
 
 
+@cocotb.test()
+async def loss_receipt_behind_later_send(dut):
+    """A NACK's receipt frees its retry behind a kept packet sent after the newest echo, and a
+    later ACK finds nothing of it to resend."""
+    tb = LossHarness(dut, seed=21)
+    await tb.start()
+    now = tb.now()
+    rack = (now - 2500) & 0xFFFFFFFF
+    active(tb, 1, srtt=1000, rack_t1=rack, rack_rtt=100, retx_timer_armed=1)
+    idxs = tb.send_list(1, [
+        dict(st=dict(psn=0), dyn=dict(send_t1=rack)),
+        dict(st=dict(psn=1), dyn=dict(send_t1=(now - 2000) & 0xFFFFFFFF)),
+        dict(st=dict(psn=2), dyn=dict(send_t1=(now - 1900) & 0xFFFFFFFF, retry=1, attempt=1)),
+    ], first=4)
+    tb.set_ctx(1, peer=dict(rcv_base=0, ack_base=0, retry_valid=1, retry_psn=7, retry_attempt=1))
+    tb.follow_up(1, receipt=dict(valid=1, psn=2, attempt=1))
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    cocotb.log.info("after the NACK's walk: freed %s", tb.desc_freed)
+    assert tb.desc_freed == [idxs[2]]
+    assert list_order(tb, ctx["snd"]["send_order"]) == idxs[:2]
+
+    cocotb.log.info("an ACK reports the two earlier packets")
+    tb.set_ctx(1, peer=dict(rcv_bitmap=0b11), snd=dict(rack_t1=(tb.now() - 1000) & 0xFFFFFFFF))
+    tb.follow_up(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    assert tb.desc_freed == [idxs[2], idxs[0], idxs[1]]
+    assert ctx["snd"]["retx"]["valid"] == 0 and ctx["snd"]["send_order"]["valid"] == 0
+
+
+@cocotb.test()
+async def loss_no_probe_after_tail_freed(dut):
+    """Once the scan frees the received tail, the kept packet left as the tail is not probed,
+    because it is not the most recently sent packet."""
+    tb = LossHarness(dut, seed=22)
+    tb.params["reorder_window_ns"] = 100000
+    await tb.start()
+    now = tb.now()
+    active(tb, 1, srtt=300, rack_t1=(now - 200) & 0xFFFFFFFF, rack_rtt=100, retx_timer_armed=1,
+           probe_pending=1)
+    idxs = tb.send_list(1, [
+        dict(st=dict(psn=0), dyn=dict(send_t1=(now - 300) & 0xFFFFFFFF)),
+        dict(st=dict(psn=1), dyn=dict(send_t1=(now - 200) & 0xFFFFFFFF)),
+    ], first=4)
+    tb.set_ctx(1, peer=dict(rcv_base=0, ack_base=0, rcv_bitmap=0b10))
+    tb.follow_up(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    assert tb.desc_freed == [idxs[1]]
+    assert ctx["snd"]["send_order"] == dict(head=idxs[0], tail=idxs[0], valid=1)
+    assert ctx["snd"]["probe_pending"] == 0
+
+    cocotb.log.info("a fire after the probe time, before the timeout")
+    while tb.now() < now + 1400:
+        await RisingEdge(dut.clk)
+    wakes = len(tb.out["wake"])
+    tb.fire(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    cocotb.log.info("after the fire: probe pending %d, wakes %s", ctx["snd"]["probe_pending"],
+                    tb.out["wake"][wakes:])
+    assert ctx["snd"]["probe_pending"] == 0 and tb.out["wake"][wakes:] == []
+    assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[0]]
+
+
 def test_loss():
     sources = runner.read_filelist("isz_loss.f") + [str(HERE / "tb_loss.sv")]
     runner.run("tb_loss", "test_loss", sources, "rx_loss/loss", test_dir=HERE)
