@@ -614,7 +614,8 @@ module isz_loss #(
     end
   end
 
-  assign itt_read_go  = itt_req_valid && !todo.itt_write && itt_req_ready;
+  // The note's ITT read shares the port, and is not a step operation
+  assign itt_read_go  = itt_req_valid && todo.itt_read && !todo.itt_write && itt_req_ready;
   assign itt_write_go = itt_req_valid && todo.itt_write && itt_req_ready;
 
   always_comb begin
