@@ -512,10 +512,11 @@ Received header (``isz_rx_proc``)
    clear ``tx_blocked`` and wake the scheduler, send one rate event and
    queue one follow-up. An ACK whose follow-up finds the queue full arms
    ``TK_RETX`` for the present instead, and the fire runs the same walk.
-   An ACK or an RNR or CIE NACK that carries a retry receipt reserves its
-   follow-up place and hands the receipt to the walk in the follow-up's
+   An ACK with a retry receipt, and an RNR or CIE NACK of a retry, reserves
+   its follow-up place and hands the receipt to the walk in the follow-up's
    note, because the next receipt replaces the one in PEER. Two receipts
-   never merge into one follow-up.
+   never merge into one follow-up. A NACK of a first copy reserves no place,
+   because that copy set the received bit that the next ACK reports.
    NACKs act on the ITT entry whose index, RSN and
    attempt they echo. A CIE NACK writes its status and code into the entry,
    sets ``ITT_RESYNC_WAIT`` and queues the entry on ``rnr_q`` for its

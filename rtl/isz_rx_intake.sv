@@ -202,9 +202,11 @@ module isz_rx_intake #(
         need.arm     = 1'b1;
         need.reclaim = 1'b1;
       end
+      // A NACK of a first copy needs no place for its receipt, because the copy set the received
+      // bit that the next ACK reports
       PT_NACK: begin
-        need.fu   = data_view.nack_kind == NK_ORDER_WAIT || data_view.nack_kind == NK_RNR ||
-            data_view.nack_kind == NK_CIE;
+        need.fu   = data_view.nack_kind == NK_ORDER_WAIT || (data_view.attempt != '0 &&
+            (data_view.nack_kind == NK_RNR || data_view.nack_kind == NK_CIE));
         need.rue  = 1'b1;
         need.arm  = 1'b1;
         need.wake = 1'b1;
