@@ -965,9 +965,10 @@ acknowledged, or when a NACK or the retry receipt names its PSN with the same
 or a later attempt. A later attempt is sent only after this one was answered,
 so a receipt that has moved on to the next attempt still frees the earlier
 copy. A CIE NACK, or an RNR NACK of attempt 7, ends every copy of its push:
-none is resent, and their descriptors are freed. The sender keeps the latest
-receipt, from an ACK or a NACK, until the next one replaces it or the
-acknowledged base passes its PSN.
+none is resent, and their descriptors are freed. Every receipt frees the copy
+it names, however many receipts arrive before that copy is reached. The
+sender also keeps the latest receipt, from an ACK or a NACK, until the next
+one replaces it or the acknowledged base passes its PSN.
 
 ULP answers
 ~~~~~~~~~~~
