@@ -543,11 +543,13 @@ ACK follow-up (``isz_loss``)
    write. When it frees the tail, the tail moves back to the last kept one
    instead. Lost descriptors there stay for the head walk. The walk goes
    past a kept descriptor only while that one was sent no later than
-   ``rack_t1`` or is held by an order-wait NACK, because a packet sent after
-   the newest one the peer reported can only be reported through an earlier
-   copy. An in-order stream therefore reads nothing past its head. A NACK
-   moves no echo, so a walk that carries a receipt goes past every kept
-   descriptor.
+   ``rack_t1``, is held by an order-wait NACK, or lies below the newest PSN
+   the peer reports received in its window, or while the other window's
+   bitmap is not empty. Anything else behind it was sent after every packet
+   the peer reported. The PSN test covers an ACK whose echo is older than
+   its bitmap, which follows a lost ACK. An in-order stream therefore reads
+   nothing past its head. A NACK moves no echo, so a walk that carries a
+   receipt goes past every kept descriptor.
 
    Both parts share the eight steps of one lock. A walk that runs out of
    steps behind the head leaves a cursor at the last kept descriptor it read
@@ -585,8 +587,9 @@ ACK follow-up (``isz_loss``)
    its T1 and its receipt, unless it stopped at the tail. It arms the
    timer for the probe time when that comes before the head's loss time
    and the peer has not reported the tail received. A tail sent no later
-   than ``rack_t1`` counts as reported, because the scan has then freed a
-   newer packet, and RACK covers the tail. A scan that frees the tail clears
+   than ``rack_t1``, or a first copy below the newest PSN reported in its
+   window, counts as reported, because the scan has then freed a newer
+   packet, and RACK covers the tail. A scan that frees the tail clears
    ``probe_pending`` for the same reason. A fire that finds the
    probe due and moves nothing sets ``probe_pending`` and wakes the data
    class. A fire that moves a packet sends no probe, because that resend

@@ -431,6 +431,61 @@ module isz_loss #(
   logic                             scan_cut;
   pidx_t                            scan_ttt_idx;
 
+  // Newest PSN the peer reports received in each window, and one past it. Two stages, because
+  // the scan reads no descriptor before the fourth cycle of its walk.
+  localparam int DATA_HIGH_W = $clog2(DATA_WIN);
+  localparam int REQ_HIGH_W = $clog2(REQ_WIN);
+
+  logic [DATA_HIGH_W-1:0] data_high_next;
+  logic [ REQ_HIGH_W-1:0] req_high_next;
+  logic [DATA_HIGH_W-1:0] data_high;
+  logic [ REQ_HIGH_W-1:0] req_high;
+  logic                   data_any;
+  logic                   req_any;
+  psn_t                   data_top;
+  psn_t                   req_top;
+
+  always_comb begin
+    data_high_next = '0;
+    for (int i = 0; i < DATA_WIN; i++) begin
+      if (work.peer.rcv_bitmap[i]) data_high_next = DATA_HIGH_W'(i);
+    end
+    req_high_next = '0;
+    for (int i = 0; i < REQ_WIN; i++) begin
+      if (work.peer.req_bitmap[i]) req_high_next = REQ_HIGH_W'(i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    data_high <= data_high_next;
+    req_high  <= req_high_next;
+    data_any  <= |work.peer.rcv_bitmap;
+    req_any   <= |work.peer.req_bitmap;
+    data_top  <= work.peer.rcv_base + (data_any ? psn_t'(data_high) + 1'b1 : '0);
+    req_top   <= work.peer.req_base + (req_any ? psn_t'(req_high) + 1'b1 : '0);
+  end
+
+  // The peer reports a later PSN of the descriptor's window
+  function automatic logic later_reported(psn_t psn, logic req_window);
+    return req_window ? psn_lt(psn, req_top) : psn_lt(psn, data_top);
+  endfunction
+
+  // Or holes in the other window, which may lie behind the descriptor
+  function automatic logic reported_beyond(psn_t psn, logic req_window);
+    return later_reported(psn, req_window) || (req_window ? data_any : req_any);
+  endfunction
+
+  // A tail is not the newest packet in flight once the scan has freed a newer one. That shows
+  // as a send no later than the newest echo, or as a later PSN reported for a first copy,
+  // because first copies leave in PSN order. RACK covers such a tail, so it takes no probe.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic tail_passed(desc_t entry);
+    return (sampled && t1_before_eq(entry.dyn.send_t1, work.snd.rack_t1)) ||
+        (entry.dyn.retx_count == '0 && !entry.dyn.retry && !entry.dyn.resync &&
+         later_reported(entry.st.psn, entry.st.req_window));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   assign note_itt_found = itt_rsp_rdata.st.conn == evt.conn &&
       itt_rsp_rdata.st.rsn == evt.note.rsn && 32'(itt_rsp_rdata.dyn.desc_idx) < POOL_DEPTH &&
       (evt.note.code == code_t'(PT_RESYNC) || itt_rsp_rdata.dyn.attempt == evt.note.attempt);
@@ -455,11 +510,13 @@ module isz_loss #(
   assign retx_free = retx_go && retx_received;
   assign retx_done = retx_last || retx_count == 4'(MAX_STEPS);
 
-  // Step past a kept head only while it left no later than the newest packet the peer reported,
-  // because nothing sent after that can have been reported. A held copy carries its hold end. A
+  // Step past a kept head only while it left no later than the newest echo, or the peer reports a
+  // later PSN, because nothing else behind it can have been reported. The PSN test covers an ACK
+  // whose echo is older than its reports, after a lost ACK. A held copy carries its hold end. A
   // NACK's receipt moves no echo, so a walk that carries a receipt steps past every kept one.
   assign scan_start = stopped && cur_idx != work.snd.send_order.tail &&
       steps != 4'(MAX_STEPS) && (cur.dyn.order_hold || evt.note.receipt.valid ||
+      reported_beyond(cur.st.psn, cur.st.req_window) ||
       (sampled && t1_before_eq(cur.dyn.send_t1, work.snd.rack_t1)));
   assign scan_go = state == S_SCAN && scan_step == R_DECIDE && ops_done &&
       (!scan_received || free_room);
@@ -1004,15 +1061,12 @@ module isz_loss #(
         // The head is lost at the earlier of its RACK loss time and its timeout
         loss_wait <= cur_before_rack && 32'(rack_sum) < (progress ? 32'(rto_base) : rto) ?
             t1_t'(rack_sum) : (progress ? t1_t'(rto_base) : rto);
-        // A tail sent no later than the newest reported packet is not the newest in flight,
-        // because the scan freed a newer one. RACK covers it, so it takes no probe.
         if (!tail_read) begin
           tail_t1       <= cur.dyn.send_t1;
-          tail_received <= sampled && t1_before_eq(cur.dyn.send_t1, work.snd.rack_t1);
+          tail_received <= tail_passed(cur);
         end else if (desc_rsp_valid) begin
           tail_t1       <= desc_rsp_rdata.dyn.send_t1;
-          tail_received <= judge_received ||
-              (sampled && t1_before_eq(desc_rsp_rdata.dyn.send_t1, work.snd.rack_t1));
+          tail_received <= judge_received || tail_passed(desc_rsp_rdata);
         end
       end
 
@@ -1041,8 +1095,9 @@ module isz_loss #(
         if (scan_step == R_WAIT && desc_rsp_valid) begin
           scan_received <= !scan_anchor && judge_received;
           scan_onward   <= scan_anchor || desc_rsp_rdata.dyn.order_hold ||
-              evt.note.receipt.valid || (sampled &&
-              t1_before_eq(desc_rsp_rdata.dyn.send_t1, work.snd.rack_t1));
+              evt.note.receipt.valid ||
+              reported_beyond(desc_rsp_rdata.st.psn, desc_rsp_rdata.st.req_window) ||
+              (sampled && t1_before_eq(desc_rsp_rdata.dyn.send_t1, work.snd.rack_t1));
           scan_pull     <= desc_rsp_rdata.st.ptype == PT_PULL_DATA &&
               32'(desc_rsp_rdata.st.ttt_idx) < POOL_DEPTH;
           scan_ttt_idx  <= desc_rsp_rdata.st.ttt_idx;

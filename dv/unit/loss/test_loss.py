@@ -480,7 +480,8 @@ async def loss_tail_probe(dut):
     arm = tb.out["arm"][-1]
     assert arm["cancel"] == 0 and abs(arm["deadline"] - deadline_of(sample_end + pto)) < 50
 
-    cocotb.log.info("a tail the peer reports received is not probed")
+    cocotb.log.info("a tail the peer reports received is freed behind the head, and the packet "
+                    "left as the tail is not probed")
     tb.set_ctx(1, peer=dict(rcv_bitmap=0b100))
     tb.follow_up(1)
     await tb.settle()
@@ -493,6 +494,7 @@ async def loss_tail_probe(dut):
     tb.fire(1)
     await tb.settle()
     assert tb.get_ctx(1)["snd"]["probe_pending"] == 0 and len(tb.out["wake"]) == wakes
+    assert tb.desc_freed == [idxs[2]]
     tb.set_ctx(1, peer=dict(rcv_bitmap=0))
 
     cocotb.log.info("an ACK that empties the list drops a pending probe")
@@ -501,7 +503,7 @@ async def loss_tail_probe(dut):
     await tb.settle()
     ctx = tb.get_ctx(1)
     assert ctx["snd"]["send_order"]["valid"] == 0 and ctx["snd"]["probe_pending"] == 0
-    assert tb.desc_freed == idxs
+    assert tb.desc_freed == [idxs[2], idxs[0], idxs[1]]
 
 
 @cocotb.test()
@@ -789,17 +791,16 @@ async def loss_free_behind_kept_head(dut):
     assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[0], idxs[2]]
     assert ctx["snd"]["send_order"]["tail"] == idxs[2]
 
-    cocotb.log.info("nothing sent after the newest reported packet is read")
+    cocotb.log.info("a report past the echo frees behind packets sent after the echo")
     tb.desc_freed.clear()
-    reads = len(tb.desc.writes)
     active(tb, 3, srtt=1000, rack_t1=t1 - 10, rack_rtt=100)
     idxs = tb.send_list(3, [dict(st=dict(conn=3, psn=20 + p), dyn=dict(send_t1=t1 + p))
                             for p in range(3)], first=12)
     tb.set_ctx(3, peer=dict(rcv_base=20, ack_base=20, rcv_bitmap=0b100))
     tb.follow_up(3)
     await tb.settle()
-    assert tb.desc_freed == [] and len(tb.desc.writes) == reads
-    assert list_order(tb, tb.get_ctx(3)["snd"]["send_order"]) == idxs
+    assert tb.desc_freed == [idxs[2]]
+    assert list_order(tb, tb.get_ctx(3)["snd"]["send_order"]) == idxs[:2]
 
 
 @cocotb.test()
@@ -1162,6 +1163,45 @@ async def loss_no_probe_after_tail_freed(dut):
                     tb.out["wake"][wakes:])
     assert ctx["snd"]["probe_pending"] == 0 and tb.out["wake"][wakes:] == []
     assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[0]]
+
+
+@cocotb.test()
+async def loss_scan_past_older_echo(dut):
+    """After a lost ACK, a report whose echo is older than the packets it reports still frees
+    them behind kept packets sent after the echo, in both windows."""
+    tb = LossHarness(dut, seed=23, conns=8)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 1, srtt=1000, rack_t1=t1, rack_rtt=100)
+    idxs = tb.send_list(1, [
+        dict(st=dict(psn=10), dyn=dict(send_t1=t1)),
+        dict(st=dict(psn=11), dyn=dict(send_t1=t1 + 1)),
+        dict(st=dict(psn=12), dyn=dict(send_t1=t1 + 2)),
+        dict(st=dict(psn=3, ptype=E["PT_PULL_REQ"], req_window=1), dyn=dict(send_t1=t1 + 3)),
+        dict(st=dict(psn=13), dyn=dict(send_t1=t1 + 4)),
+        dict(st=dict(psn=14), dyn=dict(send_t1=t1 + 5)),
+        dict(st=dict(psn=15), dyn=dict(send_t1=t1 + 6)),
+    ])
+    tb.set_ctx(1, peer=dict(rcv_base=11, ack_base=11, rcv_bitmap=0b1010, req_base=3))
+    tb.follow_up(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    cocotb.log.info("freed %s, send order %s", tb.desc_freed,
+                    list_order(tb, ctx["snd"]["send_order"]))
+    assert tb.desc_freed == [idxs[0], idxs[2], idxs[5]]
+    assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[1], idxs[3], idxs[4], idxs[6]]
+
+    cocotb.log.info("a report of nothing past the kept head reads nothing behind it")
+    tb.desc_freed.clear()
+    reads = len(tb.desc.writes)
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 2, srtt=1000, rack_t1=t1 - 10, rack_rtt=100)
+    idxs = tb.send_list(2, [dict(st=dict(conn=2, psn=20 + p), dyn=dict(send_t1=t1 + p))
+                            for p in range(4)], first=8)
+    tb.set_ctx(2, peer=dict(rcv_base=20, ack_base=20, rcv_bitmap=0))
+    tb.follow_up(2)
+    await tb.settle()
+    assert tb.desc_freed == [] and len(tb.desc.writes) == reads
 
 
 def test_loss():
