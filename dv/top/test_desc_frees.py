@@ -1,0 +1,470 @@
+"""Descriptor frees behind an unreported packet"""
+
+import random
+import sys
+import warnings
+from pathlib import Path
+from types import SimpleNamespace
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path[:0] = [str(HERE), str(HERE.parent)]
+
+import cocotb  # noqa: E402
+
+from model import layouts as lay  # noqa: E402
+from model import registers as reg  # noqa: E402
+from model.transport import Delivery  # noqa: E402
+
+from env.agents import make_packet  # noqa: E402
+from env.harness import known_issue, run_harness  # noqa: E402
+from test_findings import set_params  # noqa: E402
+from test_lossy import Peer  # noqa: E402
+from test_review import wait_until  # noqa: E402
+from test_sender_recovery import (PARAM_MAX, TIMER_SLACK_NS, ack, connect, deliver,  # noqa: E402
+                                  delivered, end_checks, nack, push, sent, since, start, succeeds,
+                                  txn_of, wait_completed, wait_cycles)
+from test_top import CFG  # noqa: E402
+
+warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
+
+# Cycles the block may take to free what an ACK reports
+FREE_CYCLES = 2000
+
+# Order-wait hold of the ordered case, the RTO_MIN it runs with
+HOLD_NS = 10_000
+
+
+# Shared steps
+
+
+async def quiet_start(dut, seed, **params):
+    """Start with every loss timer at its maximum, so nothing is found lost."""
+    env, rx = await start(dut, seed)
+    timers = dict(rto_min=PARAM_MAX, probe_min=PARAM_MAX, lost_nack_timeout=PARAM_MAX,
+                  reorder_window=PARAM_MAX)
+    timers.update(params)
+    await set_params(env, **timers)
+    return env, rx
+
+
+def bits(offsets):
+    return sum(1 << offset for offset in offsets)
+
+
+def peer_ack(peer, rcv_base, ack_base, echo_t1, rcv_bitmap=0, ack_bitmap=0, req_base=0,
+           req_bitmap=0):
+    """An ACK from the peer that also carries a request-window bitmap."""
+    packet = ack(peer, rcv_base, ack_base, echo_t1, rcv_bitmap=rcv_bitmap, ack_bitmap=ack_bitmap,
+                 req_base=req_base % lay.SEQ_MOD)
+    if not req_bitmap:
+        return packet
+    fields = vars(lay.HDR_ACK.unpack(packet.beats[0]))
+    fields["req_bitmap"] = req_bitmap
+    return make_packet([lay.HDR_ACK.pack(**fields)] + packet.beats[1:])
+
+
+async def check_free(env, expected, text, register=reg.DESC_LEVEL, name="DESC_LEVEL"):
+    """Wait for the block to act on what it was told, then read a pool level."""
+    await wait_cycles(env, FREE_CYCLES)
+    level = await env.regs["u"].read_ok(register)
+    cocotb.log.info("%s: %s %d, expected %d of %d", text, name, level, expected, CFG.pool)
+    env.model.check(level == expected, f"{text}: {name} {level} {FREE_CYCLES} cycles after the "
+                    f"report, expected {expected} ({CFG.pool - expected} in use)")
+    return level
+
+
+def copies(env, conn, ptype, psn):
+    return [cycle for packet, cycle in sent(env, conn, ptype, psn)]
+
+
+def check_sent_once(env, conn, ptype, psns, text):
+    again = {psn: cycles for psn in psns if len(cycles := copies(env, conn, ptype, psn)) != 1}
+    env.model.check(not again, f"{text}: {lay.PACKET_NAMES[ptype]} copies (PSN: cycles) {again}, "
+                    "expected one each")
+
+
+async def acknowledge_pushes(env, rx, peer, pushes, text):
+    """Acknowledge every push and wait for the completions and a full descriptor pool."""
+    for packet, _ in pushes:
+        if not txn_of(env, peer, packet).deliveries:
+            delivered(env, peer, packet)
+    txns = [succeeds(env, peer, packet) for packet, _ in pushes]
+    end = pushes[-1][0].header.psn + 1
+    await deliver(env, rx, [ack(peer, end, end, pushes[-1][0].header.t1)],
+                  f"ACK of all {len(pushes)} pushes")
+    await wait_completed(env, txns, text)
+    await check_free(env, CFG.pool, f"{text}, all acknowledged")
+
+
+def answer_pull(env, peer, request, length, data_psn):
+    """Pull data for a pull of the block, the test being the peer's target ULP."""
+    pull = txn_of(env, peer, request)
+    pull.deliveries.append(Delivery(env.loop.cycle, env.loop.now_ns(), 0, 0, 0, request.header.psn))
+    pull.expected = (lay.ST_SUCCESS, 0, length)
+    packet = peer.header(lay.PT_PULL_DATA, psn=data_psn, rsn=pull.rsn,
+                         itt_idx=request.header.itt_idx, length=length,
+                         handle=env.rng.getrandbits(48))
+    return pull, packet
+
+
+# Initiator side
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_many_unreported_ahead(dut):
+    """Ten pushes reported received behind ten unreported ones give their descriptors back."""
+    env, rx = await quiet_start(dut, 7101)
+    text = "pushes 10 to 19 reported behind 10 unreported"
+    peer = await connect(env, 60)
+    pushes = await push(env, peer, 20)
+    base = pushes[0][0].header.psn
+    for packet, _ in pushes[10:]:
+        delivered(env, peer, packet)
+    await deliver(env, rx, [ack(peer, base, base, pushes[-1][0].header.t1,
+                                rcv_bitmap=bits(range(10, 20)))],
+                  f"EACK with rcv_base {base} and bits 10 to 19")
+    await check_free(env, CFG.pool - 10, text)
+
+    # Acknowledge every push
+    await acknowledge_pushes(env, rx, peer, pushes, text)
+    check_sent_once(env, peer.conn, lay.PT_PUSH, [p.header.psn for p, _ in pushes], text)
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_reported_between_holes(dut):
+    """Every other push of 16 reported received gives exactly those eight back."""
+    env, rx = await quiet_start(dut, 7102)
+    text = "odd pushes of 16 reported"
+    peer = await connect(env, 61)
+    pushes = await push(env, peer, 16)
+    base = pushes[0][0].header.psn
+    odd = range(1, 16, 2)
+    for index in odd:
+        delivered(env, peer, pushes[index][0])
+    await deliver(env, rx, [ack(peer, base, base, pushes[-1][0].header.t1, rcv_bitmap=bits(odd))],
+                  f"EACK with rcv_base {base} and the odd bits 1 to 15")
+    await check_free(env, CFG.pool - 8, text)
+
+    # Acknowledge every push
+    await acknowledge_pushes(env, rx, peer, pushes, text)
+    check_sent_once(env, peer.conn, lay.PT_PUSH, [p.header.psn for p, _ in pushes], text)
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_both_windows_behind_pull_request(dut):
+    """Behind an unreported pull request, pushes reported on the data window and later pull
+    requests reported on the request window each give their descriptors back."""
+    env, rx = await quiet_start(dut, 7103)
+    conn = 62
+    peer = await connect(env, conn)
+
+    # Send the head pull request first, then pushes and two more pull requests
+    initiator = env.initiator("u")
+    initiator.add(conn, lay.OP_PULL, 512, env.rng.getrandbits(48))
+    await wait_until(env, lambda: sent(env, conn, lay.PT_PULL_REQ), 4000, "the head pull request",
+                     step=5)
+    for op in (lay.OP_PUSH, lay.OP_PUSH, lay.OP_PULL, lay.OP_PUSH, lay.OP_PULL, lay.OP_PUSH,
+               lay.OP_PUSH):
+        initiator.add(conn, op, 256, env.rng.getrandbits(48))
+    await wait_until(env, lambda: len(sent(env, conn, lay.PT_PUSH)) == 5
+                     and len(sent(env, conn, lay.PT_PULL_REQ)) == 3, 20_000,
+                     "five pushes and three pull requests", step=5)
+    pushes = sent(env, conn, lay.PT_PUSH)
+    requests = sent(env, conn, lay.PT_PULL_REQ)
+    order = sorted([(cycle, lay.PACKET_NAMES[p.ptype], p.header.psn) for p, cycle in
+                    pushes + requests])
+    cocotb.log.info("send order (cycle, type, PSN): %s", order)
+    env.model.require(order[0][1] == "PULL_REQ", f"the first packet sent is {order[0]}, expected "
+                      "the head pull request")
+    await check_free(env, CFG.pool - 8, "eight packets unreported")
+
+    # Report the pushes received, not acknowledged
+    base = pushes[0][0].header.psn
+    end = base + len(pushes)
+    last_t1 = pushes[-1][0].header.t1
+    for packet, _ in pushes:
+        delivered(env, peer, packet)
+    await deliver(env, rx, [peer_ack(peer, end, base, last_t1)],
+                  f"BACK with rcv_base {end}, ack_base {base}, req_base 0")
+    await check_free(env, CFG.pool - 3, "pushes reported, three pull requests unreported")
+
+    # Report the two later pull requests received behind the head
+    await deliver(env, rx, [peer_ack(peer, end, base, last_t1, req_bitmap=bits((1, 2)))],
+                  "BACK with req_base 0 and request bits 1 and 2")
+    await check_free(env, CFG.pool - 1, "only the head pull request unreported")
+
+    # Acknowledge everything, then answer the pulls
+    txns = [succeeds(env, peer, packet) for packet, _ in pushes]
+    await deliver(env, rx, [peer_ack(peer, end, end, last_t1, req_base=3)],
+                  "ACK of the pushes and the pull requests")
+    await check_free(env, CFG.pool, "everything reported")
+    answers = [answer_pull(env, peer, request, 100 + 50 * index, index)
+               for index, (request, _) in enumerate(requests)]
+    await deliver(env, rx, [packet for _, packet in answers], "pull data of the three pulls")
+    await wait_completed(env, [pull for pull, _ in answers] + txns, "the pulls and the pushes")
+    check_sent_once(env, conn, lay.PT_PUSH, [p.header.psn for p, _ in pushes], "pushes")
+    check_sent_once(env, conn, lay.PT_PULL_REQ, [p.header.psn for p, _ in requests],
+                    "pull requests")
+    env.model.assert_clean()
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_reported_behind_order_wait(dut):
+    """Pushes reported received behind a push held by an order-wait NACK give their descriptors
+    back while it is held, and the held push is resent when its hold ends."""
+    env, rx = await quiet_start(dut, 7104, rto_min=HOLD_NS)
+    conn, peer_id = 63, 0x100 + 63
+    await env.connect_peer(conn, peer_id, True)
+    env.model.set_up("peer", peer_id, conn, True, "u")
+    peer = Peer(env, conn, peer_id)
+    cocotb.log.info("ordered connection %d set up with peer %#x", conn, peer_id)
+    pushes = await push(env, peer, 6)
+    head = pushes[0][0]
+    base = head.header.psn
+    for packet, _ in pushes[1:]:
+        delivered(env, peer, packet)
+
+    # Refuse the first push and report the other five held
+    nack_ns, _ = await deliver(env, rx, [
+        nack(peer, lay.NK_ORDER_WAIT, head, 0, code=lay.PT_PUSH),
+        ack(peer, base, base, pushes[-1][0].header.t1, rcv_bitmap=bits(range(1, 6)))],
+        f"NK_ORDER_WAIT NACK for PSN {base}, then EACK with bits 1 to 5")
+    await check_free(env, CFG.pool - 1, "pushes 1 to 5 reported behind a held push")
+    early = copies(env, conn, lay.PT_PUSH, base)[1:]
+    env.model.check(not early, f"held push resent at cycles {early} during its hold")
+
+    # Wait for the end of the hold
+    await wait_until(env, lambda: len(copies(env, conn, lay.PT_PUSH, base)) >= 2,
+                     int((HOLD_NS + 4 * TIMER_SLACK_NS) / 2.5), "the resend of the held push",
+                     step=5)
+    resend = sent(env, conn, lay.PT_PUSH, base)[1][0]
+    gap = since(resend.header.t1, nack_ns % lay.TIME_MOD)
+    cocotb.log.info("held push resent %d ns after the NACK arrived", gap)
+    env.model.check(HOLD_NS <= gap <= HOLD_NS + TIMER_SLACK_NS, f"held push resent {gap} ns "
+                    f"after the NACK, expected {HOLD_NS} to {HOLD_NS + TIMER_SLACK_NS}")
+
+    # Take the resend and acknowledge all six
+    delivered(env, peer, head)
+    txns = [succeeds(env, peer, packet) for packet, _ in pushes]
+    end = base + len(pushes)
+    await deliver(env, rx, [ack(peer, end, end, resend.header.t1)], "ACK of all six pushes")
+    await wait_completed(env, txns, "the six pushes")
+    await check_free(env, CFG.pool, "all six acknowledged")
+    check_sent_once(env, conn, lay.PT_PUSH, [p.header.psn for p, _ in pushes[1:]],
+                    "pushes behind the held one")
+    count = len(copies(env, conn, lay.PT_PUSH, base))
+    env.model.check(count == 2, f"held push sent {count} times, expected twice")
+    await end_checks(env)
+
+
+# Target side
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_pull_data_reported_behind_head(dut):
+    """Pull data reported received behind unreported pull data gives back its descriptor and
+    its TTT entry."""
+    env, rx = await quiet_start(dut, 7105)
+    conn = 64
+    peer = await connect(env, conn)
+    count = 6
+    pulls = [peer.request(lay.OP_PULL, 512, env.rng.getrandbits(48), psn, 40 + psn)
+             for psn in range(count)]
+    await deliver(env, rx, [peer.header(lay.PT_PULL_REQ, psn=t.psn, rsn=t.rsn, itt_idx=t.itt_idx,
+                                        length=t.length, handle=t.handle, req_window=1)
+                            for t in pulls], f"{count} pull requests")
+    await wait_until(env, lambda: len(sent(env, conn, lay.PT_PULL_DATA)) == count, 20_000,
+                     f"{count} pull data", step=5)
+    data = sent(env, conn, lay.PT_PULL_DATA)
+    cocotb.log.info("pull data PSNs %s left at cycles %s", [p.header.psn for p, _ in data],
+                    [cycle for _, cycle in data])
+    await check_free(env, CFG.pool - count, "pull data unreported")
+    await check_free(env, CFG.pool - count, "pull data unreported", reg.TTT_LEVEL, "TTT_LEVEL")
+
+    # Report pull data 1 to 5 received, which also acknowledges them
+    base = data[0][0].header.psn
+    reported = bits(range(1, count))
+    await deliver(env, rx, [ack(peer, base, base, data[-1][0].header.t1, rcv_bitmap=reported,
+                                ack_bitmap=reported)],
+                  f"EACK with bases {base} and bits 1 to {count - 1}")
+    await check_free(env, CFG.pool - 1, "pull data 1 to 5 reported")
+    await check_free(env, CFG.pool - 1, "pull data 1 to 5 reported", reg.TTT_LEVEL, "TTT_LEVEL")
+
+    # Report the first
+    end = base + count
+    await deliver(env, rx, [ack(peer, end, end, data[-1][0].header.t1)], "ACK of all pull data")
+    await check_free(env, CFG.pool, "all pull data reported")
+    await check_free(env, CFG.pool, "all pull data reported", reg.TTT_LEVEL, "TTT_LEVEL")
+    check_sent_once(env, conn, lay.PT_PULL_DATA, [p.header.psn for p, _ in data], "pull data")
+
+    # Close the peer's pulls in the model, whose completions the test does not see
+    for txn in pulls:
+        txn.completion = SimpleNamespace(status=lay.ST_SUCCESS)
+    await end_checks(env)
+
+
+# Mixed reports on several connections
+
+
+class Flow:
+    """What the block sent on one connection and what its peer has reported received."""
+
+    def __init__(self, env, peer):
+        self.env = env
+        self.peer = peer
+        self.received = {lay.PT_PUSH: set(), lay.PT_PULL_REQ: set()}
+        self.last = None
+
+    def packets(self, ptype):
+        return sent(self.env, self.peer.conn, ptype)
+
+    def unreported(self, ptype):
+        return [p.header.psn for p, _ in self.packets(ptype)
+                if p.header.psn not in self.received[ptype]]
+
+    def in_use(self):
+        return len(self.unreported(lay.PT_PUSH)) + len(self.unreported(lay.PT_PULL_REQ))
+
+    def state(self, ptype):
+        """Base and bitmap of one window, from the PSNs reported so far."""
+        base = 0
+        while base in self.received[ptype]:
+            base += 1
+        bitmap = bits(psn - base for psn in self.received[ptype] if psn > base)
+        return base, bitmap
+
+    def report(self):
+        rcv_base, rcv_bitmap = self.state(lay.PT_PUSH)
+        req_base, req_bitmap = self.state(lay.PT_PULL_REQ)
+        sent_all = self.packets(lay.PT_PUSH) + self.packets(lay.PT_PULL_REQ)
+        echo = max(sent_all, key=lambda item: item[1])[0].header.t1
+        return peer_ack(self.peer, rcv_base, 0, echo, rcv_bitmap=rcv_bitmap, req_base=req_base,
+                        req_bitmap=req_bitmap)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_mixed_reports(dut):
+    """Pushes and pulls on four connections, reported in random order with holes over several
+    EACKs: DESC_LEVEL follows the packets in use after every step, and nothing is resent."""
+    seed = 7106
+    env, rx = await quiet_start(dut, seed)
+    rng = random.Random(seed)
+    flows = [Flow(env, await connect(env, conn)) for conn in (65, 66, 67, 68)]
+    expected_sent = {flow.peer.conn: [0, 0] for flow in flows}
+
+    async def send_wave(size):
+        order = [(flow, rng.choice((lay.OP_PUSH, lay.OP_PULL))) for flow in flows
+                 for _ in range(size)]
+        rng.shuffle(order)
+        for flow, op in order:
+            env.initiator("u").add(flow.peer.conn, op, rng.randint(1, 1024), rng.getrandbits(48))
+            expected_sent[flow.peer.conn][op] += 1
+
+        def all_sent():
+            return all([len(f.packets(lay.PT_PUSH)), len(f.packets(lay.PT_PULL_REQ))]
+                       == expected_sent[f.peer.conn] for f in flows)
+
+        await wait_until(env, all_sent, 20_000, f"a wave of {len(order)} requests", step=5)
+        cocotb.log.info("wave of %d sent, pushes and pulls per connection %s", len(order),
+                        expected_sent)
+
+    async def report_round(text):
+        packets = []
+        for flow in flows:
+            for ptype in (lay.PT_PUSH, lay.PT_PULL_REQ):
+                waiting = flow.unreported(ptype)
+                chosen = rng.sample(waiting, rng.randint(0, (len(waiting) + 1) // 2))
+                flow.received[ptype].update(chosen)
+            fresh = flow.report()
+            packets.append(fresh)
+
+            # Repeat the previous report now and then, as a reordering network would
+            if flow.last is not None and rng.random() < 0.5:
+                packets.append(flow.last)
+            flow.last = fresh
+        rng.shuffle(packets)
+        for flow in flows:
+            cocotb.log.info("%s: connection %d reported pushes %s, pull requests %s", text,
+                            flow.peer.conn, sorted(flow.received[lay.PT_PUSH]),
+                            sorted(flow.received[lay.PT_PULL_REQ]))
+        await deliver(env, rx, packets, f"{text}: {len(packets)} ACKs")
+        await check_free(env, CFG.pool - sum(flow.in_use() for flow in flows), text)
+
+    await send_wave(8)
+    await check_free(env, CFG.pool - 32, "first wave unreported")
+    for index in range(3):
+        await report_round(f"round {index + 1}")
+    await send_wave(8)
+    await check_free(env, CFG.pool - sum(flow.in_use() for flow in flows), "second wave sent")
+    for index in range(3, 6):
+        await report_round(f"round {index + 1}")
+
+    # Report everything, acknowledge the pushes and answer the pulls
+    packets, txns = [], []
+    for flow in flows:
+        peer = flow.peer
+        pushes = flow.packets(lay.PT_PUSH)
+        requests = flow.packets(lay.PT_PULL_REQ)
+        for packet, _ in pushes:
+            delivered(env, peer, packet)
+            txns.append(succeeds(env, peer, packet))
+        for ptype in (lay.PT_PUSH, lay.PT_PULL_REQ):
+            flow.received[ptype].update(p.header.psn for p, _ in flow.packets(ptype))
+        rcv_base, _ = flow.state(lay.PT_PUSH)
+        req_base, _ = flow.state(lay.PT_PULL_REQ)
+        echo = max(pushes + requests, key=lambda item: item[1])[0].header.t1
+        packets.append(peer_ack(peer, rcv_base, rcv_base, echo, req_base=req_base))
+        for index, (request, _) in enumerate(requests):
+            pull, data = answer_pull(env, peer, request, rng.randint(0, request.header.length),
+                                     index)
+            packets.append(data)
+            txns.append(pull)
+    await deliver(env, rx, packets, "ACKs of everything and the pull data")
+    await wait_completed(env, txns, "every push and pull", limit_cycles=20_000)
+    await check_free(env, CFG.pool, "everything reported")
+    for flow in flows:
+        for ptype in (lay.PT_PUSH, lay.PT_PULL_REQ):
+            check_sent_once(env, flow.peer.conn, ptype,
+                            [p.header.psn for p, _ in flow.packets(ptype)],
+                            f"connection {flow.peer.conn}")
+    env.model.assert_clean()
+    await end_checks(env)
+
+
+# Pytest entries, one build of the single-instance harness for this module
+
+# Known issues: these fail on the design as it stands
+KNOWN_ISSUES = {
+    "test_many_unreported_ahead": "ten pushes reported received behind ten unreported ones keep "
+        "their descriptors (DESC_LEVEL 1,004 against 1,014)",
+    "test_reported_between_holes": "of eight pushes reported received between unreported ones, "
+        "one or more keep their descriptors (DESC_LEVEL 1,015 or less against 1,016)",
+    "test_pull_data_reported_behind_head": "pull data reported received behind unreported pull "
+        "data keeps its descriptor and TTT entry (both levels 1,018 against 1,023)",
+    "test_mixed_reports": "descriptors reported received behind unreported packets stay taken "
+        "after some rounds (DESC_LEVEL 989 against 992)",
+}
+
+
+def known(name):
+    return known_issue(KNOWN_ISSUES, name)
+
+
+TESTS = [
+    "test_many_unreported_ahead",
+    "test_reported_between_holes",
+    "test_both_windows_behind_pull_request",
+    "test_reported_behind_order_wait",
+    "test_pull_data_reported_behind_head",
+    "test_mixed_reports",
+]
+
+
+@pytest.mark.parametrize("testcase", [known(name) for name in TESTS])
+def test_desc_frees(testcase):
+    run_harness("test_desc_frees", "tb_single", "top_desc_frees", testcase, 256)
