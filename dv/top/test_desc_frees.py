@@ -21,7 +21,7 @@ from env.agents import make_packet  # noqa: E402
 from env.harness import known_issue, run_harness  # noqa: E402
 from test_findings import set_params  # noqa: E402
 from test_lossy import Peer  # noqa: E402
-from test_review import wait_until  # noqa: E402
+from test_review import wait_state, wait_until  # noqa: E402
 from test_sender_recovery import (PARAM_MAX, TIMER_SLACK_NS, ack, connect, deliver,  # noqa: E402
                                   delivered, end_checks, nack, push, sent, since, start, succeeds,
                                   txn_of, wait_completed, wait_cycles)
@@ -436,19 +436,118 @@ async def test_mixed_reports(dut):
     await end_checks(env)
 
 
+# Reports that meet sends, other reports and a teardown
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_report_while_sending(dut):
+    """EACKs that report the newest pushes while later pushes still leave free exactly the
+    reported ones."""
+    env, rx = await quiet_start(dut, 7107)
+    conn, count, kept = 80, 40, 4
+    peer = await connect(env, conn)
+    for _ in range(count):
+        env.initiator("u").add(conn, lay.OP_PUSH, 256, env.rng.getrandbits(48))
+
+    # Report what has left so far, twice, while the rest is sent
+    reported = 0
+    for least in (12, 26):
+        await wait_until(env, lambda: len(sent(env, conn, lay.PT_PUSH)) >= least, 20_000,
+                         f"{least} pushes", step=1)
+        pushes = sent(env, conn, lay.PT_PUSH)
+        base = pushes[0][0].header.psn
+        reported = len(pushes) - kept
+        env.feed.inject(ack(peer, base, base, pushes[-1][0].header.t1,
+                            rcv_bitmap=bits(range(kept, len(pushes)))))
+        cocotb.log.info("EACK with bits %d to %d offered while %d of %d pushes have left", kept,
+                        len(pushes) - 1, len(pushes), count)
+    await wait_until(env, lambda: len(sent(env, conn, lay.PT_PUSH)) == count, 20_000,
+                     f"all {count} pushes", step=5)
+    pushes = sent(env, conn, lay.PT_PUSH)
+    for packet, _ in pushes[kept:kept + reported]:
+        delivered(env, peer, packet)
+    await check_free(env, CFG.pool - count + reported, f"{reported} of {count} reported")
+
+    # Acknowledge every push
+    await acknowledge_pushes(env, rx, peer, pushes, "pushes reported while sending")
+    check_sent_once(env, conn, lay.PT_PUSH, [p.header.psn for p, _ in pushes], "pushes")
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_back_to_back_reports(dut):
+    """A second EACK right behind one that reports 30 pushes behind 10 unreported ones moves
+    the received base, and a third fills one hole."""
+    env, rx = await quiet_start(dut, 7108)
+    conn, count = 81, 40
+    peer = await connect(env, conn)
+    pushes = await push(env, peer, count)
+    base = pushes[0][0].header.psn
+    t1 = pushes[-1][0].header.t1
+    for packet, _ in pushes[:5] + pushes[10:]:
+        delivered(env, peer, packet)
+    await deliver(env, rx, [
+        ack(peer, base, base, t1, rcv_bitmap=bits(range(10, count))),
+        ack(peer, base + 5, base, t1, rcv_bitmap=bits(range(5, count - 5)))],
+        "EACK with bits 10 to 39, then EACK with rcv_base 5")
+    await check_free(env, CFG.pool - 5, "pushes 5 to 9 unreported")
+
+    # Fill the hole at push 7
+    delivered(env, peer, pushes[7][0])
+    await deliver(env, rx, [ack(peer, base + 5, base, t1, rcv_bitmap=bits([2] + list(
+        range(5, count - 5))))], "EACK with rcv_base 5 and push 7 received")
+    await check_free(env, CFG.pool - 4, "pushes 5, 6, 8 and 9 unreported")
+
+    # Acknowledge every push
+    await acknowledge_pushes(env, rx, peer, pushes, "back-to-back reports")
+    check_sent_once(env, conn, lay.PT_PUSH, [p.header.psn for p, _ in pushes], "pushes")
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_teardown_behind_head(dut):
+    """A teardown right after an EACK that reports pushes behind unreported ones frees every
+    descriptor, and the next set-up of the connection frees by the same rule."""
+    env, rx = await quiet_start(dut, 7109)
+    conn = 82
+    peer = await connect(env, conn)
+    pushes = await push(env, peer, 30)
+    base = pushes[0][0].header.psn
+    await deliver(env, rx, [ack(peer, base, base, pushes[-1][0].header.t1,
+                                rcv_bitmap=bits(range(10, 30)))],
+                  "EACK with bits 10 to 29")
+
+    # Tear down at once
+    txns = [txn_of(env, peer, packet) for packet, _ in pushes]
+    env.model.tearing_down("u", conn)
+    await env.regs["u"].tear_down(conn)
+    await wait_state(env, "u", conn, lay.CONN_IDLE)
+    env.model.tear_down("u", conn)
+    env.model.tear_down("peer", peer.peer_id)
+    await wait_completed(env, txns, "the torn-down pushes")
+    statuses = {lay.STATUS_NAMES[t.completion.status] for t in txns}
+    cocotb.log.info("torn-down pushes completed %s", statuses)
+    env.model.check(statuses == {"TORN_DOWN"}, f"torn-down pushes completed {statuses}")
+    await check_free(env, CFG.pool, "after the teardown")
+
+    # Set the connection up again and report behind four unreported pushes
+    peer = await connect(env, conn)
+    pushes = await push(env, peer, 12)
+    base = pushes[0][0].header.psn
+    for packet, _ in pushes[4:]:
+        delivered(env, peer, packet)
+    await deliver(env, rx, [ack(peer, base, base, pushes[-1][0].header.t1,
+                                rcv_bitmap=bits(range(4, 12)))],
+                  "EACK with bits 4 to 11 after the new set-up")
+    await check_free(env, CFG.pool - 4, "four unreported after the new set-up")
+    await acknowledge_pushes(env, rx, peer, pushes, "after the new set-up")
+    await end_checks(env)
+
+
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues: these fail on the design as it stands
-KNOWN_ISSUES = {
-    "test_many_unreported_ahead": "ten pushes reported received behind ten unreported ones keep "
-        "their descriptors (DESC_LEVEL 1,004 against 1,014)",
-    "test_reported_between_holes": "of eight pushes reported received between unreported ones, "
-        "one or more keep their descriptors (DESC_LEVEL 1,015 or less against 1,016)",
-    "test_pull_data_reported_behind_head": "pull data reported received behind unreported pull "
-        "data keeps its descriptor and TTT entry (both levels 1,018 against 1,023)",
-    "test_mixed_reports": "descriptors reported received behind unreported packets stay taken "
-        "after some rounds (DESC_LEVEL 989 against 992)",
-}
+KNOWN_ISSUES = {}
 
 
 def known(name):
@@ -462,6 +561,9 @@ TESTS = [
     "test_reported_behind_order_wait",
     "test_pull_data_reported_behind_head",
     "test_mixed_reports",
+    "test_report_while_sending",
+    "test_back_to_back_reports",
+    "test_teardown_behind_head",
 ]
 
 
