@@ -544,9 +544,102 @@ async def test_teardown_behind_head(dut):
     await end_checks(env)
 
 
+# Retries and resyncs behind an unreported head
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_retry_behind_head(dut):
+    """An RNR retry behind an unreported push keeps its descriptor while its PSN is only
+    reported received, and gives it back on the retry receipt."""
+    env, rx = await quiet_start(dut, 7110)
+    conn = 83
+    peer = await connect(env, conn)
+    pushes = await push(env, peer, 6)
+    base = pushes[0][0].header.psn
+    t1 = pushes[-1][0].header.t1
+    answered = pushes[3][0]
+    for packet, _ in pushes[1:]:
+        delivered(env, peer, packet)
+    received = bits(range(1, 6))
+    await deliver(env, rx, [ack(peer, base, base, t1, rcv_bitmap=received),
+                            nack(peer, lay.NK_RNR, answered, 0, delay=1)],
+                  f"EACK with bits 1 to 5, then an RNR NACK of attempt 0 for PSN {base + 3}")
+
+    def retries():
+        return [p for p, _ in sent(env, conn, lay.PT_PUSH, base + 3) if p.header.attempt == 1]
+
+    await wait_until(env, retries, 4000, "the retry of attempt 1", step=5)
+    retry = retries()[0]
+    delivered(env, peer, retry, retry=1)
+
+    # Received alone does not free the retry
+    await deliver(env, rx, [ack(peer, base, base, retry.header.t1, rcv_bitmap=received)],
+                  "EACK with bits 1 to 5 again")
+    await check_free(env, CFG.pool - 2, "retry reported received only")
+
+    # The receipt does
+    await deliver(env, rx, [ack(peer, base, base, retry.header.t1, rcv_bitmap=received,
+                                receipt=(base + 3, 1))],
+                  f"EACK with the retry receipt of PSN {base + 3} attempt 1")
+    await check_free(env, CFG.pool - 1, "retry receipt taken")
+    await acknowledge_pushes(env, rx, peer, pushes, "retry behind an unreported push")
+    count = len(sent(env, conn, lay.PT_PUSH, base + 3))
+    env.model.check(count == 2, f"PSN {base + 3} sent {count} times, expected the first copy "
+                    "and one retry")
+    check_sent_once(env, conn, lay.PT_PUSH, [p.header.psn for i, (p, _) in enumerate(pushes)
+                                             if i != 3], "other pushes")
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_resync_behind_head(dut):
+    """A resync after a CIE NACK behind an unreported push keeps its descriptor while its PSN
+    is only reported received, and gives it back when the PSN is acknowledged."""
+    env, rx = await quiet_start(dut, 7111)
+    conn = 84
+    peer = await connect(env, conn)
+    pushes = await push(env, peer, 4)
+    base = pushes[0][0].header.psn
+    t1 = pushes[-1][0].header.t1
+    failed = pushes[2][0]
+    for packet, _ in pushes[1:]:
+        delivered(env, peer, packet)
+    received = bits(range(1, 4))
+    txn_of(env, peer, failed).expected = (lay.ST_CIE, 21, failed.header.length)
+    await deliver(env, rx, [ack(peer, base, base, t1, rcv_bitmap=received),
+                            nack(peer, lay.NK_CIE, failed, 0, code=21)],
+                  f"EACK with bits 1 to 3, then a CIE NACK for PSN {base + 2}")
+    await wait_until(env, lambda: sent(env, conn, lay.PT_RESYNC, base + 2), 4000,
+                     "the resync", step=5)
+    resync = sent(env, conn, lay.PT_RESYNC, base + 2)[0][0]
+
+    # Received alone does not free the resync
+    await deliver(env, rx, [ack(peer, base, base, resync.header.t1, rcv_bitmap=received)],
+                  "EACK with bits 1 to 3 again")
+    await check_free(env, CFG.pool - 2, "resync reported received only")
+
+    # Acknowledging the PSN does
+    env.wire.flow("peer", peer.peer_id).ackable.add(base + 2)
+    await deliver(env, rx, [ack(peer, base, base, resync.header.t1, rcv_bitmap=received,
+                                ack_bitmap=bits([2]))],
+                  f"EACK acknowledging PSN {base + 2}")
+    await check_free(env, CFG.pool - 1, "resync acknowledged")
+
+    # Acknowledge the rest
+    txns = [succeeds(env, peer, packet) for i, (packet, _) in enumerate(pushes) if i != 2]
+    delivered(env, peer, pushes[0][0])
+    end = base + len(pushes)
+    await deliver(env, rx, [ack(peer, end, end, resync.header.t1)], "ACK of all four PSNs")
+    await wait_completed(env, txns + [txn_of(env, peer, failed)], "the four pushes")
+    await check_free(env, CFG.pool, "all acknowledged")
+    again = sent(env, conn, lay.PT_PUSH, base + 2)[1:] + sent(env, conn, lay.PT_RESYNC)[1:]
+    env.model.check(not again, f"copies after the CIE NACK: {[(p.ptype, c) for p, c in again]}")
+    await end_checks(env)
+
+
 # Pytest entries, one build of the single-instance harness for this module
 
-# Known issues: these fail on the design as it stands
+# Known issues of the design, each with what it shows
 KNOWN_ISSUES = {}
 
 
@@ -564,6 +657,8 @@ TESTS = [
     "test_report_while_sending",
     "test_back_to_back_reports",
     "test_teardown_behind_head",
+    "test_retry_behind_head",
+    "test_resync_behind_head",
 ]
 
 
