@@ -310,6 +310,16 @@ async def test_pull_data_reported_behind_head(dut):
 
 # Mixed reports on several connections
 
+DATA = (lay.PT_PUSH, lay.PT_PULL_DATA)
+REQUEST = (lay.PT_PULL_REQ,)
+
+
+def base_and_bitmap(psns):
+    base = 0
+    while base in psns:
+        base += 1
+    return base, bits(psn - base for psn in psns if psn > base)
+
 
 class Flow:
     """What the block sent on one connection and what its peer has reported received."""
@@ -317,34 +327,106 @@ class Flow:
     def __init__(self, env, peer):
         self.env = env
         self.peer = peer
-        self.received = {lay.PT_PUSH: set(), lay.PT_PULL_REQ: set()}
+        self.received = {DATA: set(), REQUEST: set()}
+        self.acknowledged = set()
         self.last = None
 
-    def packets(self, ptype):
-        return sent(self.env, self.peer.conn, ptype)
+    def packets(self, window):
+        found = [item for ptype in window for item in sent(self.env, self.peer.conn, ptype)]
+        return sorted(found, key=lambda item: item[1])
 
-    def unreported(self, ptype):
-        return [p.header.psn for p, _ in self.packets(ptype)
-                if p.header.psn not in self.received[ptype]]
+    def unreported(self, window):
+        return [p.header.psn for p, _ in self.packets(window)
+                if p.header.psn not in self.received[window]]
 
     def in_use(self):
-        return len(self.unreported(lay.PT_PUSH)) + len(self.unreported(lay.PT_PULL_REQ))
+        return len(self.unreported(DATA)) + len(self.unreported(REQUEST))
 
-    def state(self, ptype):
-        """Base and bitmap of one window, from the PSNs reported so far."""
-        base = 0
-        while base in self.received[ptype]:
-            base += 1
-        bitmap = bits(psn - base for psn in self.received[ptype] if psn > base)
-        return base, bitmap
+    def pull_data_in_use(self):
+        return sum(1 for p, _ in self.packets(DATA)
+                   if p.ptype == lay.PT_PULL_DATA and p.header.psn not in self.received[DATA])
+
+    def receive(self, window, psns):
+        """Mark PSNs received, and pull data also acknowledged, as its initiator does."""
+        self.received[window].update(psns)
+        if window is DATA:
+            self.acknowledged.update(p.header.psn for p, _ in self.packets(DATA)
+                                     if p.ptype == lay.PT_PULL_DATA and p.header.psn in psns)
 
     def report(self):
-        rcv_base, rcv_bitmap = self.state(lay.PT_PUSH)
-        req_base, req_bitmap = self.state(lay.PT_PULL_REQ)
-        sent_all = self.packets(lay.PT_PUSH) + self.packets(lay.PT_PULL_REQ)
-        echo = max(sent_all, key=lambda item: item[1])[0].header.t1
-        return peer_ack(self.peer, rcv_base, 0, echo, rcv_bitmap=rcv_bitmap, req_base=req_base,
-                        req_bitmap=req_bitmap)
+        rcv_base, rcv_bitmap = base_and_bitmap(self.received[DATA])
+        ack_base, ack_bitmap = base_and_bitmap(self.acknowledged)
+        req_base, req_bitmap = base_and_bitmap(self.received[REQUEST])
+        echo = self.packets(DATA + REQUEST)[-1][0].header.t1
+        return peer_ack(self.peer, rcv_base, ack_base, echo, rcv_bitmap=rcv_bitmap,
+                        ack_bitmap=ack_bitmap, req_base=req_base, req_bitmap=req_bitmap)
+
+
+async def report_round(env, rx, rng, flows, text):
+    """Report a random part of what is unreported on every connection, in one burst of ACKs."""
+    packets = []
+    for flow in flows:
+        for window in (DATA, REQUEST):
+            waiting = flow.unreported(window)
+            flow.receive(window, set(rng.sample(waiting, rng.randint(0, (len(waiting) + 1) // 2))))
+        fresh = flow.report()
+        packets.append(fresh)
+
+        # Repeat the previous report now and then, as a reordering network would
+        if flow.last is not None and rng.random() < 0.5:
+            packets.append(flow.last)
+        flow.last = fresh
+        cocotb.log.info("%s: connection %d reported data PSNs %s, request PSNs %s", text,
+                        flow.peer.conn, sorted(flow.received[DATA]),
+                        sorted(flow.received[REQUEST]))
+    rng.shuffle(packets)
+    await deliver(env, rx, packets, f"{text}: {len(packets)} ACKs")
+    await check_free(env, CFG.pool - sum(flow.in_use() for flow in flows), text)
+
+
+async def send_wave(env, rng, flows, size, expected):
+    """Request pushes and pulls in random order and wait until each has left."""
+    order = [(flow, rng.choice((lay.OP_PUSH, lay.OP_PULL))) for flow in flows for _ in range(size)]
+    rng.shuffle(order)
+    for flow, op in order:
+        env.initiator("u").add(flow.peer.conn, op, rng.randint(1, 1024), rng.getrandbits(48))
+        expected[flow.peer.conn][op] += 1
+
+    def all_sent():
+        return all([len(sent(env, f.peer.conn, lay.PT_PUSH)),
+                    len(sent(env, f.peer.conn, lay.PT_PULL_REQ))] == expected[f.peer.conn]
+                   for f in flows)
+
+    await wait_until(env, all_sent, 20_000, f"a wave of {len(order)} requests", step=5)
+    cocotb.log.info("wave of %d sent, pushes and pulls per connection %s", len(order), expected)
+
+
+async def report_all(env, rx, rng, flows):
+    """Report and acknowledge everything, answer the block's pulls and wait for completions."""
+    packets, txns = [], []
+    for flow in flows:
+        peer = flow.peer
+        pushes = sent(env, peer.conn, lay.PT_PUSH)
+        for packet, _ in pushes:
+            delivered(env, peer, packet)
+            txns.append(succeeds(env, peer, packet))
+        for window in (DATA, REQUEST):
+            flow.receive(window, {p.header.psn for p, _ in flow.packets(window)})
+        flow.acknowledged = set(flow.received[DATA])
+        packets.append(flow.report())
+        for index, (request, _) in enumerate(sent(env, peer.conn, lay.PT_PULL_REQ)):
+            pull, data = answer_pull(env, peer, request, rng.randint(0, request.header.length),
+                                     peer.tx_data_psn + index)
+            packets.append(data)
+            txns.append(pull)
+    await deliver(env, rx, packets, "ACKs of everything and the pull data")
+    await wait_completed(env, txns, "every push and pull", limit_cycles=20_000)
+    await check_free(env, CFG.pool, "everything reported")
+    for flow in flows:
+        for ptype in DATA + REQUEST:
+            check_sent_once(env, flow.peer.conn, ptype,
+                            [p.header.psn for p, _ in sent(env, flow.peer.conn, ptype)],
+                            f"connection {flow.peer.conn}")
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -355,83 +437,65 @@ async def test_mixed_reports(dut):
     env, rx = await quiet_start(dut, seed)
     rng = random.Random(seed)
     flows = [Flow(env, await connect(env, conn)) for conn in (65, 66, 67, 68)]
-    expected_sent = {flow.peer.conn: [0, 0] for flow in flows}
-
-    async def send_wave(size):
-        order = [(flow, rng.choice((lay.OP_PUSH, lay.OP_PULL))) for flow in flows
-                 for _ in range(size)]
-        rng.shuffle(order)
-        for flow, op in order:
-            env.initiator("u").add(flow.peer.conn, op, rng.randint(1, 1024), rng.getrandbits(48))
-            expected_sent[flow.peer.conn][op] += 1
-
-        def all_sent():
-            return all([len(f.packets(lay.PT_PUSH)), len(f.packets(lay.PT_PULL_REQ))]
-                       == expected_sent[f.peer.conn] for f in flows)
-
-        await wait_until(env, all_sent, 20_000, f"a wave of {len(order)} requests", step=5)
-        cocotb.log.info("wave of %d sent, pushes and pulls per connection %s", len(order),
-                        expected_sent)
-
-    async def report_round(text):
-        packets = []
-        for flow in flows:
-            for ptype in (lay.PT_PUSH, lay.PT_PULL_REQ):
-                waiting = flow.unreported(ptype)
-                chosen = rng.sample(waiting, rng.randint(0, (len(waiting) + 1) // 2))
-                flow.received[ptype].update(chosen)
-            fresh = flow.report()
-            packets.append(fresh)
-
-            # Repeat the previous report now and then, as a reordering network would
-            if flow.last is not None and rng.random() < 0.5:
-                packets.append(flow.last)
-            flow.last = fresh
-        rng.shuffle(packets)
-        for flow in flows:
-            cocotb.log.info("%s: connection %d reported pushes %s, pull requests %s", text,
-                            flow.peer.conn, sorted(flow.received[lay.PT_PUSH]),
-                            sorted(flow.received[lay.PT_PULL_REQ]))
-        await deliver(env, rx, packets, f"{text}: {len(packets)} ACKs")
-        await check_free(env, CFG.pool - sum(flow.in_use() for flow in flows), text)
-
-    await send_wave(8)
+    expected = {flow.peer.conn: [0, 0] for flow in flows}
+    await send_wave(env, rng, flows, 8, expected)
     await check_free(env, CFG.pool - 32, "first wave unreported")
     for index in range(3):
-        await report_round(f"round {index + 1}")
-    await send_wave(8)
+        await report_round(env, rx, rng, flows, f"round {index + 1}")
+    await send_wave(env, rng, flows, 8, expected)
     await check_free(env, CFG.pool - sum(flow.in_use() for flow in flows), "second wave sent")
     for index in range(3, 6):
-        await report_round(f"round {index + 1}")
+        await report_round(env, rx, rng, flows, f"round {index + 1}")
+    await report_all(env, rx, rng, flows)
+    env.model.assert_clean()
+    await end_checks(env)
 
-    # Report everything, acknowledge the pushes and answer the pulls
-    packets, txns = [], []
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_mixed_both_roles(dut):
+    """Pull data of the block shares the data window with its pushes on two connections, and
+    random reports free descriptors and TTT entries by the same count."""
+    seed = 7112
+    env, rx = await quiet_start(dut, seed)
+    rng = random.Random(seed)
+    flows = [Flow(env, await connect(env, conn)) for conn in (85, 86)]
+    expected = {flow.peer.conn: [0, 0] for flow in flows}
+
+    # Pull requests of the peer arrive 50 cycles apart while the block sends its own requests
+    count = 6
+    pulls = []
+    for psn in range(count):
+        for flow in flows:
+            peer = flow.peer
+            pulls.append((peer, peer.request(lay.OP_PULL, 1024, rng.getrandbits(48), psn,
+                                             60 + psn)))
+    for index, (peer, txn) in enumerate(pulls):
+        env.feed.inject(peer.header(lay.PT_PULL_REQ, psn=txn.psn, rsn=txn.rsn,
+                                    itt_idx=txn.itt_idx, length=txn.length, handle=txn.handle,
+                                    req_window=1), cycle=env.loop.cycle + 100 + 50 * index)
+    await send_wave(env, rng, flows, 12, expected)
+    await wait_until(env, lambda: all(len(sent(env, f.peer.conn, lay.PT_PULL_DATA)) == count
+                                      for f in flows), 20_000, "the pull data", step=5)
     for flow in flows:
-        peer = flow.peer
-        pushes = flow.packets(lay.PT_PUSH)
-        requests = flow.packets(lay.PT_PULL_REQ)
-        for packet, _ in pushes:
-            delivered(env, peer, packet)
-            txns.append(succeeds(env, peer, packet))
-        for ptype in (lay.PT_PUSH, lay.PT_PULL_REQ):
-            flow.received[ptype].update(p.header.psn for p, _ in flow.packets(ptype))
-        rcv_base, _ = flow.state(lay.PT_PUSH)
-        req_base, _ = flow.state(lay.PT_PULL_REQ)
-        echo = max(pushes + requests, key=lambda item: item[1])[0].header.t1
-        packets.append(peer_ack(peer, rcv_base, rcv_base, echo, req_base=req_base))
-        for index, (request, _) in enumerate(requests):
-            pull, data = answer_pull(env, peer, request, rng.randint(0, request.header.length),
-                                     index)
-            packets.append(data)
-            txns.append(pull)
-    await deliver(env, rx, packets, "ACKs of everything and the pull data")
-    await wait_completed(env, txns, "every push and pull", limit_cycles=20_000)
-    await check_free(env, CFG.pool, "everything reported")
-    for flow in flows:
-        for ptype in (lay.PT_PUSH, lay.PT_PULL_REQ):
-            check_sent_once(env, flow.peer.conn, ptype,
-                            [p.header.psn for p, _ in flow.packets(ptype)],
-                            f"connection {flow.peer.conn}")
+        cocotb.log.info("connection %d data window (PSN, type): %s", flow.peer.conn,
+                        [(p.header.psn, lay.PACKET_NAMES[p.ptype]) for p, _ in
+                         flow.packets(DATA)])
+
+    async def check_pull_data():
+        await check_free(env, CFG.pool - sum(flow.pull_data_in_use() for flow in flows),
+                         "pull data unreported", reg.TTT_LEVEL, "TTT_LEVEL")
+
+    await check_free(env, CFG.pool - sum(flow.in_use() for flow in flows), "all sent")
+    await check_pull_data()
+    for index in range(4):
+        await report_round(env, rx, rng, flows, f"round {index + 1}")
+        await check_pull_data()
+    await report_all(env, rx, rng, flows)
+    await check_free(env, CFG.pool, "everything reported", reg.TTT_LEVEL, "TTT_LEVEL")
+
+    # Close the peer's pulls in the model, whose completions the test does not see
+    for _, txn in pulls:
+        txn.completion = SimpleNamespace(status=lay.ST_SUCCESS)
     env.model.assert_clean()
     await end_checks(env)
 
@@ -654,6 +718,7 @@ TESTS = [
     "test_reported_behind_order_wait",
     "test_pull_data_reported_behind_head",
     "test_mixed_reports",
+    "test_mixed_both_roles",
     "test_report_while_sending",
     "test_back_to_back_reports",
     "test_teardown_behind_head",
