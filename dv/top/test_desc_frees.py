@@ -85,8 +85,9 @@ def check_sent_once(env, conn, ptype, psns, text):
                     "expected one each")
 
 
-async def acknowledge_pushes(env, rx, peer, pushes, text):
-    """Acknowledge every push and wait for the completions and a full descriptor pool."""
+async def acknowledge_pushes(env, rx, peer, pushes, text, left=0):
+    """Acknowledge every push and wait for the completions, then for only the descriptors of
+    other connections (left) in use."""
     for packet, _ in pushes:
         if not txn_of(env, peer, packet).deliveries:
             delivered(env, peer, packet)
@@ -95,7 +96,7 @@ async def acknowledge_pushes(env, rx, peer, pushes, text):
     await deliver(env, rx, [ack(peer, end, end, pushes[-1][0].header.t1)],
                   f"ACK of all {len(pushes)} pushes")
     await wait_completed(env, txns, text)
-    await check_free(env, CFG.pool, f"{text}, all acknowledged")
+    await check_free(env, CFG.pool - left, f"{text}, all acknowledged")
 
 
 def answer_pull(env, peer, request, length, data_psn):
@@ -608,6 +609,97 @@ async def test_teardown_behind_head(dut):
     await end_checks(env)
 
 
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_second_report_passes_scan(dut):
+    """An ACK that moves the received base past the pushes reported behind 20 unreported ones,
+    right behind the EACK, and pushes of another connection that take the freed descriptors,
+    leave exactly the unreported ones in use."""
+    env, rx = await quiet_start(dut, 7113)
+    first = await connect(env, 87)
+    second = await connect(env, 88)
+    pushes = await push(env, first, 30)
+    base = pushes[0][0].header.psn
+    t1 = pushes[-1][0].header.t1
+    for packet, _ in pushes[:15] + pushes[20:]:
+        delivered(env, first, packet)
+    for _ in range(10):
+        env.initiator("u").add(second.conn, lay.OP_PUSH, 256, env.rng.getrandbits(48))
+    await deliver(env, rx, [
+        ack(first, base, base, t1, rcv_bitmap=bits(range(20, 30))),
+        ack(first, base + 15, base, t1, rcv_bitmap=bits(range(5, 15)))],
+        "EACK with bits 20 to 29, then EACK with rcv_base 15")
+    await wait_until(env, lambda: len(sent(env, second.conn, lay.PT_PUSH)) == 10, 20_000,
+                     f"10 pushes on connection {second.conn}", step=5)
+    others = sent(env, second.conn, lay.PT_PUSH)
+    await check_free(env, CFG.pool - 15, "5 unreported on the first connection, 10 on the second")
+
+    # Report the second connection's pushes behind five unreported ones
+    other_base = others[0][0].header.psn
+    for packet, _ in others[5:]:
+        delivered(env, second, packet)
+    await deliver(env, rx, [ack(second, other_base, other_base, others[-1][0].header.t1,
+                                rcv_bitmap=bits(range(5, 10)))],
+                  "EACK with bits 5 to 9 on the second connection")
+    await check_free(env, CFG.pool - 10, "5 unreported on each connection")
+    await acknowledge_pushes(env, rx, first, pushes, "first connection", left=5)
+    await acknowledge_pushes(env, rx, second, others, "second connection")
+    for peer, packets in ((first, pushes), (second, others)):
+        check_sent_once(env, peer.conn, lay.PT_PUSH, [p.header.psn for p, _ in packets],
+                        f"connection {peer.conn}")
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_reclaim_behind_head(dut):
+    """A reclaim while pushes are reported behind unreported ones frees every descriptor, and
+    after a teardown and a new set-up the connection frees by the same rule."""
+    reclaim_ns = 12_000
+    env, rx = await quiet_start(dut, 7114, reclaim_timeout=reclaim_ns)
+    conn = 89
+    peer = await connect(env, conn)
+    pushes = await push(env, peer, 30)
+    base = pushes[0][0].header.psn
+    for packet, _ in pushes[10:]:
+        delivered(env, peer, packet)
+    await deliver(env, rx, [ack(peer, base, base, pushes[-1][0].header.t1,
+                                rcv_bitmap=bits(range(10, 30)))],
+                  "EACK with bits 10 to 29")
+    await check_free(env, CFG.pool - 10, "10 unreported before the reclaim")
+
+    # Let the reclaim timeout pass
+    env.model.may_give_up("u", conn)
+    await wait_state(env, "u", conn, lay.CONN_ERROR, limit_cycles=int(4 * reclaim_ns / 2.5))
+    env.model.reclaimed("u", conn)
+    txns = [txn_of(env, peer, packet) for packet, _ in pushes]
+    await wait_completed(env, txns, "the reclaimed pushes")
+    statuses = {lay.STATUS_NAMES[t.completion.status] for t in txns}
+    cocotb.log.info("reclaimed pushes completed %s", statuses)
+    env.model.check(statuses == {"RECLAIMED"}, f"reclaimed pushes completed {statuses}")
+    await check_free(env, CFG.pool, "after the reclaim")
+    entries = [entry[:2] for entry in await env.regs["u"].error_queue()]
+    env.model.check(entries == [(reg.EQ_RECLAIMED, conn)], f"error queue (code, conn) {entries}, "
+                    f"expected one RECLAIMED entry for {conn}")
+
+    # Tear down, set up again and report behind four unreported pushes
+    env.model.tearing_down("u", conn)
+    await env.regs["u"].tear_down(conn)
+    await wait_state(env, "u", conn, lay.CONN_IDLE)
+    env.model.tear_down("u", conn)
+    env.model.tear_down("peer", peer.peer_id)
+    await set_params(env, reclaim_timeout=10_000_000)
+    peer = await connect(env, conn)
+    pushes = await push(env, peer, 12)
+    base = pushes[0][0].header.psn
+    for packet, _ in pushes[4:]:
+        delivered(env, peer, packet)
+    await deliver(env, rx, [ack(peer, base, base, pushes[-1][0].header.t1,
+                                rcv_bitmap=bits(range(4, 12)))],
+                  "EACK with bits 4 to 11 after the new set-up")
+    await check_free(env, CFG.pool - 4, "four unreported after the new set-up")
+    await acknowledge_pushes(env, rx, peer, pushes, "after the new set-up")
+    await end_checks(env)
+
+
 # Retries and resyncs behind an unreported head
 
 
@@ -722,6 +814,8 @@ TESTS = [
     "test_report_while_sending",
     "test_back_to_back_reports",
     "test_teardown_behind_head",
+    "test_second_report_passes_scan",
+    "test_reclaim_behind_head",
     "test_retry_behind_head",
     "test_resync_behind_head",
 ]
