@@ -700,6 +700,27 @@ async def test_reclaim_behind_head(dut):
     await end_checks(env)
 
 
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_report_echoing_older_push(dut):
+    """An EACK that echoes the T1 of an early push, as after a lost ACK for later ones, frees
+    every push it reports received, also behind unreported pushes sent after the echoed one."""
+    env, rx = await quiet_start(dut, 7115)
+    conn = 90
+    peer = await connect(env, conn)
+    pushes = await push(env, peer, 20)
+    base = pushes[0][0].header.psn
+    reported = [10, 12] + list(range(14, 20))
+    for index in reported:
+        delivered(env, peer, pushes[index][0])
+    await deliver(env, rx, [ack(peer, base, base, pushes[10][0].header.t1,
+                                rcv_bitmap=bits(reported))],
+                  "EACK with bits 10, 12 and 14 to 19, echoing the T1 of push 10")
+    await check_free(env, CFG.pool - 12, "pushes 0 to 9, 11 and 13 unreported")
+    await acknowledge_pushes(env, rx, peer, pushes, "EACK echoing push 10")
+    check_sent_once(env, conn, lay.PT_PUSH, [p.header.psn for p, _ in pushes], "pushes")
+    await end_checks(env)
+
+
 # Retries and resyncs behind an unreported head
 
 
@@ -796,7 +817,10 @@ async def test_resync_behind_head(dut):
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues of the design, each with what it shows
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_report_echoing_older_push": "pushes reported received behind an unreported push sent "
+        "after the echoed T1 keep their descriptors (DESC_LEVEL 1,005 against 1,012)",
+}
 
 
 def known(name):
@@ -816,6 +840,7 @@ TESTS = [
     "test_teardown_behind_head",
     "test_second_report_passes_scan",
     "test_reclaim_behind_head",
+    "test_report_echoing_older_push",
     "test_retry_behind_head",
     "test_resync_behind_head",
 ]
