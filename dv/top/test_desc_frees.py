@@ -721,6 +721,41 @@ async def test_report_echoing_older_push(dut):
     await end_checks(env)
 
 
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_pull_data_report_echoing_older(dut):
+    """The same for pull data of the block: an EACK that echoes the T1 of early pull data frees
+    every pull data it reports received, with its TTT entry."""
+    env, rx = await quiet_start(dut, 7116)
+    conn = 91
+    peer = await connect(env, conn)
+    count = 8
+    pulls = [peer.request(lay.OP_PULL, 512, env.rng.getrandbits(48), psn, 80 + psn)
+             for psn in range(count)]
+    await deliver(env, rx, [peer.header(lay.PT_PULL_REQ, psn=t.psn, rsn=t.rsn, itt_idx=t.itt_idx,
+                                        length=t.length, handle=t.handle, req_window=1)
+                            for t in pulls], f"{count} pull requests")
+    await wait_until(env, lambda: len(sent(env, conn, lay.PT_PULL_DATA)) == count, 20_000,
+                     f"{count} pull data", step=5)
+    data = sent(env, conn, lay.PT_PULL_DATA)
+    base = data[0][0].header.psn
+    reported = bits([2, 4, 6, 7])
+    await deliver(env, rx, [ack(peer, base, base, data[2][0].header.t1, rcv_bitmap=reported,
+                                ack_bitmap=reported)],
+                  "EACK with bits 2, 4, 6 and 7 in both bitmaps, echoing the T1 of pull data 2")
+    await check_free(env, CFG.pool - 4, "pull data 0, 1, 3 and 5 unreported")
+    await check_free(env, CFG.pool - 4, "pull data 0, 1, 3 and 5 unreported", reg.TTT_LEVEL,
+                     "TTT_LEVEL")
+
+    # Report all
+    end = base + count
+    await deliver(env, rx, [ack(peer, end, end, data[-1][0].header.t1)], "ACK of all pull data")
+    await check_free(env, CFG.pool, "all pull data reported")
+    check_sent_once(env, conn, lay.PT_PULL_DATA, [p.header.psn for p, _ in data], "pull data")
+    for txn in pulls:
+        txn.completion = SimpleNamespace(status=lay.ST_SUCCESS)
+    await end_checks(env)
+
+
 # Retries and resyncs behind an unreported head
 
 
@@ -820,6 +855,8 @@ async def test_resync_behind_head(dut):
 KNOWN_ISSUES = {
     "test_report_echoing_older_push": "pushes reported received behind an unreported push sent "
         "after the echoed T1 keep their descriptors (DESC_LEVEL 1,005 against 1,012)",
+    "test_pull_data_report_echoing_older": "pull data reported received behind unreported pull "
+        "data sent after the echoed T1 keeps its descriptor and TTT entry (1,017 against 1,020)",
 }
 
 
@@ -841,6 +878,7 @@ TESTS = [
     "test_second_report_passes_scan",
     "test_reclaim_behind_head",
     "test_report_echoing_older_push",
+    "test_pull_data_report_echoing_older",
     "test_retry_behind_head",
     "test_resync_behind_head",
 ]
