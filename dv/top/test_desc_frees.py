@@ -804,6 +804,50 @@ async def test_retry_behind_head(dut):
 
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_renacked_retry_behind_head(dut):
+    """An RNR NACK of a retry behind an unreported push frees that retry, and the receipt of
+    the next attempt frees the one after it."""
+    env, rx = await quiet_start(dut, 7117)
+    conn = 92
+    peer = await connect(env, conn)
+    pushes = await push(env, peer, 4)
+    base = pushes[0][0].header.psn
+    psn = base + 2
+    answered = pushes[2][0]
+    for packet, _ in pushes[1:]:
+        delivered(env, peer, packet)
+    received = bits(range(1, 4))
+
+    def retry_of(attempt):
+        found = [p for p, _ in sent(env, conn, lay.PT_PUSH, psn) if p.header.attempt == attempt]
+        return found[0] if found else None
+
+    await deliver(env, rx, [ack(peer, base, base, pushes[-1][0].header.t1, rcv_bitmap=received),
+                            nack(peer, lay.NK_RNR, answered, 0, delay=1)],
+                  f"EACK with bits 1 to 3, then an RNR NACK of attempt 0 for PSN {psn}")
+    await wait_until(env, lambda: retry_of(1), 4000, "the retry of attempt 1", step=5)
+    first_retry = retry_of(1)
+    delivered(env, peer, first_retry, retry=1)
+    await deliver(env, rx, [nack(peer, lay.NK_RNR, first_retry, 1, delay=1)],
+                  f"RNR NACK of attempt 1 for PSN {psn}")
+    await wait_until(env, lambda: retry_of(2), 4000, "the retry of attempt 2", step=5)
+    second_retry = retry_of(2)
+    delivered(env, peer, second_retry, retry=1)
+    await check_free(env, CFG.pool - 2, "first push and the retry of attempt 2 in use")
+
+    # The receipt of attempt 2 frees the second retry
+    await deliver(env, rx, [ack(peer, base, base, second_retry.header.t1, rcv_bitmap=received,
+                                receipt=(psn, 2))],
+                  f"EACK with the retry receipt of PSN {psn} attempt 2")
+    await check_free(env, CFG.pool - 1, "retry receipt of attempt 2 taken")
+    await acknowledge_pushes(env, rx, peer, pushes, "retry NACKed again behind an unreported push")
+    attempts = [p.header.attempt for p, _ in sent(env, conn, lay.PT_PUSH, psn)]
+    env.model.check(attempts == [0, 1, 2], f"PSN {psn} sent with attempts {attempts}, expected "
+                    "0, 1 and 2 once each")
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
 async def test_resync_behind_head(dut):
     """A resync after a CIE NACK behind an unreported push keeps its descriptor while its PSN
     is only reported received, and gives it back when the PSN is acknowledged."""
@@ -880,6 +924,7 @@ TESTS = [
     "test_report_echoing_older_push",
     "test_pull_data_report_echoing_older",
     "test_retry_behind_head",
+    "test_renacked_retry_behind_head",
     "test_resync_behind_head",
 ]
 
