@@ -756,6 +756,28 @@ async def test_pull_data_report_echoing_older(dut):
     await end_checks(env)
 
 
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_equal_base_reports_add_up(dut):
+    """Back-to-back EACKs with one received base and disjoint bitmaps add up, so every push
+    any of them reports behind 20 unreported ones gives its descriptor back."""
+    env, rx = await quiet_start(dut, 7118)
+    conn = 93
+    peer = await connect(env, conn)
+    pushes = await push(env, peer, 40)
+    base = pushes[0][0].header.psn
+    for packet, _ in pushes[20:]:
+        delivered(env, peer, packet)
+    reports = [ack(peer, base, base, pushes[20 + 5 * part + 4][0].header.t1,
+                   rcv_bitmap=bits(range(20 + 5 * part, 25 + 5 * part))) for part in range(4)]
+    await deliver(env, rx, reports + reports[:2],
+                  "four EACKs with rcv_base 0 and bits 20 to 24, 25 to 29, 30 to 34 and 35 to 39, "
+                  "then the first two again")
+    await check_free(env, CFG.pool - 20, "pushes 20 to 39 reported in parts")
+    await acknowledge_pushes(env, rx, peer, pushes, "reports in parts")
+    check_sent_once(env, conn, lay.PT_PUSH, [p.header.psn for p, _ in pushes], "pushes")
+    await end_checks(env)
+
+
 # Retries and resyncs behind an unreported head
 
 
@@ -923,6 +945,7 @@ TESTS = [
     "test_reclaim_behind_head",
     "test_report_echoing_older_push",
     "test_pull_data_report_echoing_older",
+    "test_equal_base_reports_add_up",
     "test_retry_behind_head",
     "test_renacked_retry_behind_head",
     "test_resync_behind_head",
