@@ -973,10 +973,65 @@ async def test_ack_base_jump(dut):
     env.model.assert_clean()
 
 
+@cocotb.test(timeout_time=150, timeout_unit="ms")
+async def test_order_wait_slot(dut):
+    """Two copies refused for order close together on an ordered connection: each is held by its
+    own order-wait NACK and none reaches the retransmit limit."""
+    env = await start_lossy(dut, 1209)
+    a_conn, b_conn = 9, peer_of(9)
+    await env.connect(a_conn, b_conn, ordered=True)
+    await set_params(env, rto_min=3000, probe_min=2000, retx_limit=2)
+    env.target("b").latency = (4, 8)
+
+    # Block the connection, answering rsn 0 with RNR once and a long retry delay
+    def policy(txn, dlv):
+        if dlv.rsn == 0 and not any(answer.kind == lay.RSP_RNR for answer in txn.answers):
+            return lay.RSP_RNR, 60, 0, 0, 0
+        return lay.RSP_SUCCESS, 0, 0, 0, 0
+
+    env.target("b").policy = policy
+    plain_deliver = env.feed.deliver
+    stored = {}
+    copies = {1: 0}
+
+    # Let rsn 3 overtake rsn 1 and 2, and follow every copy of rsn 1 5 ns later by a late
+    # duplicate of rsn 2, so both are refused before the order-wait NACK is built
+    def shape(source, packet):
+        header = packet.header
+        if source != "a" or packet.ptype != lay.PT_PUSH or header.src_conn != a_conn:
+            return None
+        if header.rsn == 2 and 2 not in stored:
+            stored[2] = packet
+            return [1500.0]
+        if header.rsn == 1:
+            copies[1] += 1
+            delay = 1500.0 if copies[1] == 1 else 200.0
+            if 2 in stored:
+                plain_deliver(source, stored[2], [delay + 5.0])
+            return [delay]
+        return [100.0]
+
+    env.feed.shape = shape
+    for _ in range(4):
+        env.initiator("a").add(a_conn, lay.OP_PUSH, 300, env.rng.getrandbits(48))
+    await env.wait_traffic_done(limit_cycles=200_000)
+    refused = [p.header.rsn for p in sent_on(env, "b", b_conn, lay.PT_NACK, lay.NK_ORDER_WAIT)]
+    cocotb.log.info("copies of rsn 1 sent %d, order-wait NACKs for rsn %s", copies[1], refused)
+    for txn in env.model.transactions:
+        status = txn.completion.status if txn.completion else None
+        cocotb.log.info("%s: %s", txn.name(), lay.STATUS_NAMES.get(status, "open"))
+        env.model.check(status == lay.ST_SUCCESS, f"{txn.name()}: completed with "
+                        f"{lay.STATUS_NAMES.get(status)}, expected SUCCESS")
+    env.model.assert_clean()
+
+
 # Pytest entries
 
 # Known issues: these fail on the design as it stands
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_order_wait_slot": "the target keeps one order-wait slot, so a second refusal before the NACK is "
+        "built replaces the first, and the first push completes RETRY_EXHAUSTED",
+}
 
 
 def known(name):
@@ -997,6 +1052,7 @@ PAIR_TESTS = [
     "test_pull_flood_push_progress",
     "test_slow_ulp_queries",
     "test_lost_final_ack",
+    "test_order_wait_slot",
 ]
 SINGLE_TESTS = [
     "test_receive_bursts",
