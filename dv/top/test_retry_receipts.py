@@ -1,0 +1,451 @@
+"""Retry receipts against a scripted peer"""
+
+import sys
+import warnings
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path[:0] = [str(HERE), str(HERE.parent)]
+
+import cocotb  # noqa: E402
+
+from model import layouts as lay  # noqa: E402
+from model import registers as reg  # noqa: E402
+
+from env.harness import known_issue, run_harness  # noqa: E402
+from test_findings import FREE_MARGIN, set_params  # noqa: E402
+from test_lossy import Peer  # noqa: E402
+from test_review import wait_until  # noqa: E402
+from test_sender_recovery import (CYCLE_NS, PARAM_MAX, RETX_LIMIT_MAX, TIMER_SLACK_NS,  # noqa: E402
+                                  ack, check_error_queue, check_only_resync_held,
+                                  check_prompt_completion, check_resync_resends, connect, deliver,
+                                  delivered, end_checks, free_descriptors, nack, push, sent, since,
+                                  start, succeeds, txn_of, wait_completed, wait_cycles)
+from test_top import CFG  # noqa: E402
+
+warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
+
+RTO_NS = 3000
+
+# Silence after the receipts, several retransmit timeouts long
+SILENCE_NS = 20_000
+
+
+# Shared steps
+
+
+async def begin(dut, seed):
+    env, rx = await start(dut, seed)
+    await set_params(env, rto_min=RTO_NS, retx_limit=RETX_LIMIT_MAX, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX)
+    return env, rx
+
+
+async def connect_ordered(env, conn):
+    """Set up an ordered connection whose far end the test plays."""
+    peer_id = 0x100 + conn
+    env.model_set_up("u", conn, peer_id, True, "peer")
+    env.wire.forget_flow("peer", peer_id)
+    env.model.set_up("peer", peer_id, conn, True, "u")
+    await env.regs["u"].set_up(conn, peer_id, True)
+    cocotb.log.info("ordered connection %d set up with peer %#x", conn, peer_id)
+    return Peer(env, conn, peer_id)
+
+
+def copy_of(env, conn, psn, attempt):
+    copies = [p for p, _ in sent(env, conn, lay.PT_PUSH, psn) if p.header.attempt == attempt]
+    return copies[0] if copies else None
+
+
+def copies_since(env, conn, psn, cycle, attempts):
+    """Push copies of the given attempts sent after a cycle, as (attempt, cycle)."""
+    return [(p.header.attempt, c) for p, c in sent(env, conn, lay.PT_PUSH, psn,
+                                                  after=cycle + FREE_MARGIN)
+            if p.header.attempt in attempts]
+
+
+def taken_at(rx, packet):
+    """Receive time and cycle of a packet the block took."""
+    return [(rx_ns, cycle) for _, p, rx_ns, cycle in rx.seen if p is packet][0]
+
+
+async def first_retries(env, rx, peer, count, rnr=None, accepted=None, length=256):
+    """Send pushes, report them received, answer the chosen ones RNR and wait for their retries.
+
+    The peer's ULP takes the retries listed in accepted, by default every one. Returns the first
+    copies and the retries of attempt 1 (None where not answered RNR).
+    """
+    firsts = [p for p, _ in await push(env, peer, count, length)]
+    rnr = range(count) if rnr is None else rnr
+    accepted = rnr if accepted is None else accepted
+    for packet in firsts:
+        delivered(env, peer, packet)
+    base, end = firsts[0].header.psn, firsts[-1].header.psn + 1
+    await deliver(env, rx, [ack(peer, end, base, firsts[-1].header.t1)]
+                  + [nack(peer, lay.NK_RNR, firsts[index], 0, delay=1) for index in rnr],
+                  f"BACK reporting PSNs {base} to {end - 1} received, then RNR NACKs of attempt 0 "
+                  f"for {len(rnr)}")
+    await wait_until(env, lambda: all(copy_of(env, peer.conn, firsts[index].header.psn, 1)
+                                      for index in rnr), 4000, "retries of attempt 1", step=5)
+    retries = [None] * count
+    for index in rnr:
+        retries[index] = copy_of(env, peer.conn, firsts[index].header.psn, 1)
+        if index in accepted:
+            delivered(env, peer, retries[index], retry=1)
+    cocotb.log.info("retries of PSNs %s sent", [r.header.psn for r in retries if r])
+    return firsts, retries
+
+
+async def check_level(env, expected, text):
+    level = await free_descriptors(env)
+    cocotb.log.info("%s: DESC_LEVEL %d of %d", text, level, CFG.pool)
+    env.model.check(level == expected, f"{text}: DESC_LEVEL {level}, expected {expected}")
+
+
+def check_not_resent(env, conn, psn, cycle, attempts, text):
+    again = copies_since(env, conn, psn, cycle, attempts)
+    env.model.check(not again, f"{text}: PSN {psn} copies (attempt, cycle) {again} sent after "
+                    f"cycle {cycle}")
+
+
+def log_pushes(env, conn):
+    cocotb.log.info("pushes sent (PSN, attempt, cycle): %s", [
+        (p.header.psn, p.header.attempt, cycle) for p, cycle in sent(env, conn, lay.PT_PUSH)])
+
+
+async def acknowledge_all(env, rx, peer, firsts, echo_t1, text):
+    """Acknowledge every push and wait for their completions."""
+    txns = [succeeds(env, peer, packet) for packet in firsts]
+    end = firsts[-1].header.psn + 1
+    await deliver(env, rx, [ack(peer, end, end, echo_t1)], f"{text}: ACK of every push")
+    await wait_completed(env, txns, text)
+
+
+# Receipts in consecutive ACKs
+
+
+async def receipt_burst(env, rx, conns, count, text):
+    """Retries of count pushes on each connection, then one ACK per retry on consecutive cycles,
+    each with that retry's receipt. Every retry is freed and none is sent again."""
+    rounds = []
+    for conn in conns:
+        peer = await connect(env, conn)
+        firsts, retries = await first_retries(env, rx, peer, count)
+        rounds.append((peer, firsts, retries))
+    await wait_cycles(env, 40)
+
+    # Send one receipt per ACK, back to back, taking the connections in turn
+    acks = []
+    for index in range(count):
+        for peer, firsts, retries in rounds:
+            retry = retries[index]
+            acks.append(ack(peer, firsts[-1].header.psn + 1, firsts[0].header.psn,
+                            retry.header.t1, receipt=(retry.header.psn, 1)))
+    _, taken = await deliver(env, rx, acks, f"{text}: {len(acks)} ACKs with one receipt each")
+    await wait_cycles(env, 1000)
+    await check_level(env, CFG.pool, f"{text}: 1,000 cycles after the receipts")
+
+    # Stay silent for several retransmit timeouts
+    await wait_cycles(env, int(SILENCE_NS / CYCLE_NS))
+    for peer, firsts, retries in rounds:
+        log_pushes(env, peer.conn)
+        for retry in retries:
+            check_not_resent(env, peer.conn, retry.header.psn, taken, (0, 1), text)
+    env.model.assert_clean()
+
+    for peer, firsts, retries in rounds:
+        await acknowledge_all(env, rx, peer, firsts, retries[-1].header.t1, text)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_four_retry_receipts(dut):
+    """Four ACKs on consecutive cycles, each with the receipt of another retry, free all four
+    retries, and none is sent again."""
+    env, rx = await begin(dut, 7101)
+    await receipt_burst(env, rx, [70], 4, "four receipts")
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_many_retry_receipts(dut):
+    """The same with 16 retries of one connection, then with two retries on each of eight
+    connections, more receipts than the follow-ups that loss recovery keeps waiting."""
+    env, rx = await begin(dut, 7107)
+    await receipt_burst(env, rx, [77], 16, "16 receipts on one connection")
+    await receipt_burst(env, rx, range(80, 88), 2, "two receipts on each of eight connections")
+    await end_checks(env)
+
+
+# Receipts beside NACKs
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_receipt_after_rnr_nack(dut):
+    """An RNR NACK of one retry and, at once, an ACK with the receipt of another free both
+    retries. Only the new retry of the first is sent, once."""
+    env, rx = await begin(dut, 7102)
+    conn = 71
+    peer = await connect(env, conn)
+    firsts, (retry_a, retry_b) = await first_retries(env, rx, peer, 2)
+    psn_a, psn_b = retry_a.header.psn, retry_b.header.psn
+    base, end = psn_a, psn_b + 1
+    await wait_cycles(env, 40)
+    _, taken = await deliver(env, rx, [
+        nack(peer, lay.NK_RNR, retry_a, 1, delay=1),
+        ack(peer, end, base, retry_b.header.t1, receipt=(psn_b, 1))],
+        f"RNR NACK of PSN {psn_a} attempt 1, then an ACK with the receipt of PSN {psn_b}")
+
+    # Only the new retry holds a descriptor
+    await wait_until(env, lambda: copy_of(env, conn, psn_a, 2), 4000, "retry of attempt 2",
+                     step=5)
+    retry_a2 = copy_of(env, conn, psn_a, 2)
+    delivered(env, peer, retry_a2, retry=1)
+    await wait_cycles(env, 100)
+    await check_level(env, CFG.pool - 1, "retry of attempt 2 in flight")
+
+    # Free the new retry with its receipt and stay silent
+    await deliver(env, rx, [ack(peer, end, base, retry_a2.header.t1, receipt=(psn_a, 2))],
+                  f"ACK with the receipt of PSN {psn_a} attempt 2")
+    await wait_cycles(env, int(SILENCE_NS / CYCLE_NS))
+    log_pushes(env, conn)
+    await check_level(env, CFG.pool, "after the receipt of attempt 2")
+    check_not_resent(env, conn, psn_a, taken, (0, 1), "RNR NACK beside a receipt")
+    check_not_resent(env, conn, psn_b, taken, (0, 1), "RNR NACK beside a receipt")
+    count = len(copies_since(env, conn, psn_a, taken, (2,)))
+    env.model.check(count == 1, f"retry of PSN {psn_a} attempt 2 sent {count} times, expected once")
+    env.model.assert_clean()
+
+    await acknowledge_all(env, rx, peer, firsts, retry_a2.header.t1, "RNR NACK beside a receipt")
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_receipt_after_cie_nack(dut):
+    """A CIE NACK of one retry and, in the next cycle, an ACK with the receipt of another: the
+    first push completes with CIE and is closed by a resync, and the second retry is freed."""
+    env, rx = await begin(dut, 7103)
+    conn = 72
+    peer = await connect(env, conn)
+    firsts, (retry_a, retry_b) = await first_retries(env, rx, peer, 2, length=11)
+    psn_a, psn_b = retry_a.header.psn, retry_b.header.psn
+    base, end = psn_a, psn_b + 1
+    txn_a = txn_of(env, peer, retry_a)
+    txn_a.expected = (lay.ST_CIE, 21, 11)
+    await wait_cycles(env, 40)
+    cie = nack(peer, lay.NK_CIE, retry_a, 1, code=21)
+    await deliver(env, rx, [cie, ack(peer, end, base, retry_b.header.t1, receipt=(psn_b, 1))],
+                  f"CIE NACK of PSN {psn_a} attempt 1, code 21, then an ACK with the receipt of "
+                  f"PSN {psn_b}")
+    _, taken = taken_at(rx, cie)
+
+    # Watch the resync while the peer is silent
+    text = "CIE NACK beside a receipt"
+    await wait_cycles(env, int(10_000 / CYCLE_NS))
+    log_pushes(env, conn)
+    check_prompt_completion(env, txn_a, taken, lay.ST_CIE, 21, text)
+    resyncs = sent(env, conn, lay.PT_RESYNC, psn_a)
+    check_resync_resends(env, resyncs, taken, RTO_NS,
+                         resyncs[0][0].header.t1 if resyncs else 0, text)
+    check_not_resent(env, conn, psn_a, taken, range(8), text)
+    check_not_resent(env, conn, psn_b, taken, range(8), text)
+    await check_only_resync_held(env, text)
+    env.model.assert_clean()
+
+    # Acknowledge both PSNs, the first closed by its resync
+    txn_b = succeeds(env, peer, firsts[1])
+    last_t1 = resyncs[-1][0].header.t1 if resyncs else retry_b.header.t1
+    _, closed = await deliver(env, rx, [ack(peer, end, end, last_t1)], "ACK of both PSNs")
+    await wait_completed(env, [txn_b], text)
+    await wait_cycles(env, 2000)
+    late = sent(env, conn, lay.PT_RESYNC, psn_a, after=closed + FREE_MARGIN)
+    env.model.check(not late, f"{text}: resync sent at cycles {[c for _, c in late]} after the "
+                    f"ACK of its PSN at cycle {closed}")
+    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, psn_a, retry_a.header.rsn)], text)
+    await end_checks(env)
+
+
+# Receipts of other attempts
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_receipt_of_older_attempt(dut):
+    """A receipt for an earlier attempt frees nothing, so the retry is resent at its timeout,
+    and the receipt of the retry's own attempt then frees it."""
+    env, rx = await begin(dut, 7104)
+    conn = 73
+    peer = await connect(env, conn)
+    firsts, (retry_a,) = await first_retries(env, rx, peer, 1)
+    psn = retry_a.header.psn
+    end = psn + 1
+    await wait_cycles(env, 40)
+    await deliver(env, rx, [nack(peer, lay.NK_RNR, retry_a, 1, delay=1)],
+                  f"RNR NACK of PSN {psn} attempt 1")
+    await wait_until(env, lambda: copy_of(env, conn, psn, 2), 4000, "retry of attempt 2", step=5)
+    retry_a2 = copy_of(env, conn, psn, 2)
+    delivered(env, peer, retry_a2, retry=1)
+    await wait_cycles(env, 100)
+    await check_level(env, CFG.pool - 1, "retry of attempt 2 in flight, attempt 1 NACKed")
+
+    # Stale receipt of attempt 1
+    await deliver(env, rx, [ack(peer, end, psn, retry_a2.header.t1, receipt=(psn, 1))],
+                  f"ACK with the receipt of PSN {psn} attempt 1")
+    await wait_cycles(env, 400)
+    await check_level(env, CFG.pool - 1, "after the receipt of attempt 1")
+
+    # The retry is resent at its retransmit timeout
+    limit_ns = 3 * RTO_NS
+    start_cycle = env.loop.cycle
+    while (len([p for p, _ in sent(env, conn, lay.PT_PUSH, psn) if p.header.attempt == 2]) < 2
+           and env.loop.cycle - start_cycle < limit_ns / CYCLE_NS):
+        await wait_cycles(env, 10)
+    copies = [p for p, _ in sent(env, conn, lay.PT_PUSH, psn) if p.header.attempt == 2]
+    log_pushes(env, conn)
+    if len(copies) < 2:
+        env.model.check(False, f"retry of attempt 2 not resent within {limit_ns} ns after the "
+                        f"receipt of attempt 1, expected at its timeout of {RTO_NS} ns")
+        resend = retry_a2
+    else:
+        resend = copies[1]
+        gap = since(resend.header.t1, retry_a2.header.t1)
+        cocotb.log.info("retry of attempt 2 resent %d ns after it left", gap)
+        env.model.check(RTO_NS <= gap <= RTO_NS + TIMER_SLACK_NS, f"retry of attempt 2 resent "
+                        f"{gap} ns after it left, expected at its timeout of {RTO_NS} ns")
+
+    # Receipt of attempt 2
+    _, taken = await deliver(env, rx, [ack(peer, end, psn, resend.header.t1, receipt=(psn, 2))],
+                             f"ACK with the receipt of PSN {psn} attempt 2")
+    await wait_cycles(env, 1000)
+    await check_level(env, CFG.pool, "after the receipt of attempt 2")
+    await wait_cycles(env, int(SILENCE_NS / CYCLE_NS))
+    check_not_resent(env, conn, psn, taken, range(8), "receipt of attempt 2")
+    env.model.assert_clean()
+
+    await acknowledge_all(env, rx, peer, firsts, resend.header.t1, "receipt of attempt 2")
+    await end_checks(env)
+
+
+# Receipts beside order-wait NACKs
+
+
+def order_wait(peer, packet):
+    h = packet.header
+    return peer.header(lay.PT_NACK, nack_kind=lay.NK_ORDER_WAIT, psn=h.psn, rsn=h.rsn,
+                       itt_idx=h.itt_idx, attempt=h.attempt, code=lay.PT_PUSH)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_receipt_beside_order_wait(dut):
+    """On an ordered connection the peer accepts the retry of its blocker and refuses the retry
+    behind it. The receipt frees the first, and the refused copy is held for RTO_MIN after its
+    order-wait NACK and then resent, with the NACK before or after the receipt."""
+    env, rx = await begin(dut, 7105)
+    for conn, nack_first in ((74, True), (75, False)):
+        side = "before" if nack_first else "after"
+        text = f"connection {conn}, order-wait NACK {side} the receipt"
+        peer = await connect_ordered(env, conn)
+        firsts, (retry_a, retry_b) = await first_retries(env, rx, peer, 2, accepted=[0])
+        psn_a, psn_b = retry_a.header.psn, retry_b.header.psn
+        base, end = psn_a, psn_b + 1
+        await wait_cycles(env, 40)
+        refusal = order_wait(peer, retry_b)
+        receipt = ack(peer, end, base, retry_a.header.t1, receipt=(psn_a, 1))
+        packets = [refusal, receipt] if nack_first else [receipt, refusal]
+        await deliver(env, rx, packets, f"{text}: order-wait NACK of PSN {psn_b} attempt 1 and "
+                      f"ACK with the receipt of PSN {psn_a} attempt 1")
+        refused_ns, refused = taken_at(rx, refusal)
+        _, taken = taken_at(rx, receipt)
+        await wait_cycles(env, 400)
+        await check_level(env, CFG.pool - 1, f"{text}, refused retry held")
+
+        # The refused copy comes back when its hold ends
+        limit_ns = RTO_NS + 4 * TIMER_SLACK_NS
+        await wait_until(env, lambda: copies_since(env, conn, psn_b, refused, (1,)),
+                         int(limit_ns / CYCLE_NS), f"{text}: resend of the refused copy", step=5)
+        resend = [p for p, c in sent(env, conn, lay.PT_PUSH, psn_b, after=refused + FREE_MARGIN)
+                  if p.header.attempt == 1][0]
+        held = since(resend.header.t1, refused_ns % lay.TIME_MOD)
+        cocotb.log.info("%s: refused copy resent %d ns after its NACK", text, held)
+        env.model.check(RTO_NS <= held <= RTO_NS + TIMER_SLACK_NS, f"{text}: refused copy "
+                        f"resent {held} ns after its order-wait NACK, expected after {RTO_NS} ns")
+        delivered(env, peer, resend, retry=1)
+        await wait_cycles(env, 400)
+        log_pushes(env, conn)
+        check_not_resent(env, conn, psn_a, taken, (0, 1), text)
+        count = len(copies_since(env, conn, psn_b, refused, (1,)))
+        env.model.check(count == 1, f"{text}: refused copy resent {count} times")
+        env.model.assert_clean()
+
+        await acknowledge_all(env, rx, peer, firsts, resend.header.t1, text)
+    await end_checks(env)
+
+
+# Late receipts
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_receipt_behind_ack_base(dut):
+    """A receipt in a duplicate or older ACK, for a PSN the acknowledged base has passed, frees
+    nothing more, while later pushes hold descriptors."""
+    env, rx = await begin(dut, 7106)
+    conn = 76
+    peer = await connect(env, conn)
+    firsts, (retry_a, _) = await first_retries(env, rx, peer, 2, rnr=[0])
+    psn_a = retry_a.header.psn
+    end = firsts[-1].header.psn + 1
+    await wait_cycles(env, 40)
+
+    # Acknowledge the first push with its receipt
+    txn_a = succeeds(env, peer, firsts[0])
+    await deliver(env, rx, [ack(peer, end, psn_a + 1, retry_a.header.t1, receipt=(psn_a, 1))],
+                  f"ACK of PSN {psn_a} with its receipt")
+    await wait_completed(env, [txn_a], "the first push")
+    await wait_cycles(env, 400)
+    await check_level(env, CFG.pool, "first push acknowledged, second reported")
+
+    # Take two descriptors, then repeat the receipt from a duplicate and an older ACK
+    later = [p for p, _ in await push(env, peer, 2)]
+    await wait_cycles(env, 100)
+    await check_level(env, CFG.pool - 2, "two later pushes in flight")
+    await deliver(env, rx, [
+        ack(peer, end, psn_a + 1, retry_a.header.t1, receipt=(psn_a, 1)),
+        ack(peer, end, psn_a, retry_a.header.t1, receipt=(psn_a, 1))],
+        f"duplicate ACK and older ACK, both with the receipt of PSN {psn_a}")
+    await wait_cycles(env, 1000)
+    await check_level(env, CFG.pool - 2, "after the late receipts")
+    env.model.assert_clean()
+
+    # Acknowledge everything
+    for packet in later:
+        delivered(env, peer, packet)
+    await acknowledge_all(env, rx, peer, firsts + later, later[-1].header.t1, "late receipts")
+    await wait_cycles(env, 1000)
+    await check_level(env, CFG.pool, "every push acknowledged")
+    await end_checks(env)
+
+
+# Pytest entries, one build of the single-instance harness for this module
+
+# Known issues: these fail on the design as it stands
+KNOWN_ISSUES = {}
+
+
+def known(name):
+    return known_issue(KNOWN_ISSUES, name)
+
+
+TESTS = [
+    "test_four_retry_receipts",
+    "test_many_retry_receipts",
+    "test_receipt_after_rnr_nack",
+    "test_receipt_after_cie_nack",
+    "test_receipt_of_older_attempt",
+    "test_receipt_beside_order_wait",
+    "test_receipt_behind_ack_base",
+]
+
+
+@pytest.mark.parametrize("testcase", [known(name) for name in TESTS])
+def test_retry_receipts(testcase):
+    run_harness("test_retry_receipts", "tb_single", "top_retry_receipts", testcase, 256)
