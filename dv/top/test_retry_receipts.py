@@ -71,30 +71,51 @@ def taken_at(rx, packet):
     return [(rx_ns, cycle) for _, p, rx_ns, cycle in rx.seen if p is packet][0]
 
 
+async def answer_rnr(env, rx, groups):
+    """Report the pushes of each group received, answer the chosen ones RNR, all in one burst,
+    and wait for their retries.
+
+    A group is (peer, first copies, indices answered RNR, indices whose retry the peer's ULP
+    takes). Returns the retries of attempt 1 of each group, None where not answered RNR.
+    """
+    packets = []
+    for peer, firsts, rnr, _ in groups:
+        for packet in firsts:
+            delivered(env, peer, packet)
+        base, end = firsts[0].header.psn, firsts[-1].header.psn + 1
+        packets.append(ack(peer, end, base, firsts[-1].header.t1))
+        packets += [nack(peer, lay.NK_RNR, firsts[index], 0, delay=1) for index in rnr]
+    await deliver(env, rx, packets, f"BACKs reporting {len(groups)} connections received, then "
+                  f"{len(packets) - len(groups)} RNR NACKs of attempt 0")
+
+    def missing():
+        return [(peer.conn, index) for peer, firsts, rnr, _ in groups for index in rnr
+                if not copy_of(env, peer.conn, firsts[index].header.psn, 1)]
+
+    await wait_until(env, lambda: not missing(), 8000, "retries of attempt 1", step=5)
+    result = []
+    for peer, firsts, rnr, accepted in groups:
+        retries = [None] * len(firsts)
+        for index in rnr:
+            retries[index] = copy_of(env, peer.conn, firsts[index].header.psn, 1)
+            if index in accepted:
+                delivered(env, peer, retries[index], retry=1)
+        cocotb.log.info("connection %d: retries of PSNs %s sent", peer.conn,
+                        [r.header.psn for r in retries if r])
+        result.append(retries)
+    return result
+
+
 async def first_retries(env, rx, peer, count, rnr=None, accepted=None, length=256):
     """Send pushes, report them received, answer the chosen ones RNR and wait for their retries.
 
     The peer's ULP takes the retries listed in accepted, by default every one. Returns the first
-    copies and the retries of attempt 1 (None where not answered RNR).
+    copies and the retries of attempt 1.
     """
     firsts = [p for p, _ in await push(env, peer, count, length)]
     rnr = range(count) if rnr is None else rnr
     accepted = rnr if accepted is None else accepted
-    for packet in firsts:
-        delivered(env, peer, packet)
-    base, end = firsts[0].header.psn, firsts[-1].header.psn + 1
-    await deliver(env, rx, [ack(peer, end, base, firsts[-1].header.t1)]
-                  + [nack(peer, lay.NK_RNR, firsts[index], 0, delay=1) for index in rnr],
-                  f"BACK reporting PSNs {base} to {end - 1} received, then RNR NACKs of attempt 0 "
-                  f"for {len(rnr)}")
-    await wait_until(env, lambda: all(copy_of(env, peer.conn, firsts[index].header.psn, 1)
-                                      for index in rnr), 4000, "retries of attempt 1", step=5)
-    retries = [None] * count
-    for index in rnr:
-        retries[index] = copy_of(env, peer.conn, firsts[index].header.psn, 1)
-        if index in accepted:
-            delivered(env, peer, retries[index], retry=1)
-    cocotb.log.info("retries of PSNs %s sent", [r.header.psn for r in retries if r])
+    (retries,) = await answer_rnr(env, rx, [(peer, firsts, rnr, accepted)])
     return firsts, retries
 
 
@@ -129,11 +150,13 @@ async def acknowledge_all(env, rx, peer, firsts, echo_t1, text):
 async def receipt_burst(env, rx, conns, count, text):
     """Retries of count pushes on each connection, then one ACK per retry on consecutive cycles,
     each with that retry's receipt. Every retry is freed and none is sent again."""
-    rounds = []
+    groups = []
     for conn in conns:
         peer = await connect(env, conn)
-        firsts, retries = await first_retries(env, rx, peer, count)
-        rounds.append((peer, firsts, retries))
+        firsts = [p for p, _ in await push(env, peer, count)]
+        groups.append((peer, firsts, range(count), range(count)))
+    retries = await answer_rnr(env, rx, groups)
+    rounds = [(peer, firsts, each) for (peer, firsts, _, _), each in zip(groups, retries)]
     await wait_cycles(env, 40)
 
     # Send one receipt per ACK, back to back, taking the connections in turn
@@ -175,6 +198,94 @@ async def test_many_retry_receipts(dut):
     env, rx = await begin(dut, 7107)
     await receipt_burst(env, rx, [77], 16, "16 receipts on one connection")
     await receipt_burst(env, rx, range(80, 88), 2, "two receipts on each of eight connections")
+    await receipt_burst(env, rx, range(90, 106), 4, "four receipts on each of 16 connections")
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_receipts_after_timeout(dut):
+    """Receipts that arrive after the retransmit timeout has begun to resend the retries free
+    every retry, with 4 and with 12 retries, and none is sent again."""
+    env, rx = await begin(dut, 7109)
+    for conn, count in ((110, 4), (111, 12)):
+        text = f"connection {conn}, {count} retries past their timeout"
+        peer = await connect(env, conn)
+        firsts, retries = await first_retries(env, rx, peer, count)
+        first = retries[0].header.psn
+        await wait_until(env, lambda: len(copies_since(env, conn, first, 0, (1,))) >= 2,
+                         int(2 * RTO_NS / CYCLE_NS), f"{text}: resend of PSN {first}", step=5)
+        await wait_cycles(env, 400)
+        log_pushes(env, conn)
+
+        # One receipt per ACK, back to back
+        base, end = firsts[0].header.psn, firsts[-1].header.psn + 1
+        _, taken = await deliver(env, rx, [
+            ack(peer, end, base, retry.header.t1, receipt=(retry.header.psn, 1))
+            for retry in retries], f"{text}: {count} ACKs with one receipt each")
+        await wait_cycles(env, 1000)
+        await check_level(env, CFG.pool, f"{text}, 1,000 cycles after the receipts")
+        await wait_cycles(env, int(SILENCE_NS / CYCLE_NS))
+        log_pushes(env, conn)
+        for retry in retries:
+            check_not_resent(env, conn, retry.header.psn, taken, (0, 1), text)
+        env.model.assert_clean()
+
+        await acknowledge_all(env, rx, peer, firsts, retries[-1].header.t1, text)
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_receipts_behind_unreported_pushes(dut):
+    """Receipts of two retries queued behind pushes the peer has not reported free both retries
+    at once, with 2 and with 9 such pushes, and neither retry is sent again after the head
+    moves."""
+    env, rx = await start(dut, 7108)
+    rto = 8000
+    await set_params(env, rto_min=rto, retx_limit=RETX_LIMIT_MAX, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX, reorder_window=PARAM_MAX)
+    for conn, unreported in ((78, 2), (79, 9)):
+        text = f"connection {conn}, {unreported} unreported pushes ahead"
+        peer = await connect(env, conn)
+        firsts = [p for p, _ in await push(env, peer, unreported + 2)]
+        base = firsts[0].header.psn
+        answered = firsts[unreported:]
+        bitmap = sum(1 << (unreported + index) for index in range(2))
+        for packet in answered:
+            delivered(env, peer, packet)
+        await deliver(env, rx, [ack(peer, base, base, answered[-1].header.t1, rcv_bitmap=bitmap)]
+                      + [nack(peer, lay.NK_RNR, packet, 0, delay=1) for packet in answered],
+                      f"{text}: EACK reporting the last two received, then their RNR NACKs")
+        await wait_until(env, lambda: all(copy_of(env, conn, p.header.psn, 1) for p in answered),
+                         4000, f"{text}: retries of attempt 1", step=5)
+        retries = [copy_of(env, conn, p.header.psn, 1) for p in answered]
+        for retry in retries:
+            delivered(env, peer, retry, retry=1)
+        await wait_cycles(env, 40)
+
+        # Receipts in consecutive ACKs
+        _, taken = await deliver(env, rx, [
+            ack(peer, base, base, retry.header.t1, rcv_bitmap=bitmap,
+                receipt=(retry.header.psn, 1)) for retry in retries],
+            f"{text}: ACKs with the receipts of both retries")
+        await wait_cycles(env, 1000)
+        await check_level(env, CFG.pool - unreported, f"{text}, 1,000 cycles after the receipts")
+
+        # Report the first pushes, which moves the head past them
+        for packet in firsts[:unreported]:
+            delivered(env, peer, packet)
+            succeeds(env, peer, packet)
+        end = firsts[-1].header.psn + 1
+        await deliver(env, rx, [ack(peer, end, answered[0].header.psn, retries[-1].header.t1)],
+                      f"{text}: ACK of the unreported pushes")
+        await wait_cycles(env, 1000)
+        await check_level(env, CFG.pool, f"{text}, head moved")
+        await wait_cycles(env, int((rto + 2 * TIMER_SLACK_NS) / CYCLE_NS))
+        log_pushes(env, conn)
+        for retry in retries:
+            check_not_resent(env, conn, retry.header.psn, taken, (0, 1), text)
+        env.model.assert_clean()
+
+        await acknowledge_all(env, rx, peer, firsts, retries[-1].header.t1, text)
     await end_checks(env)
 
 
@@ -428,7 +539,13 @@ async def test_receipt_behind_ack_base(dut):
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues: these fail on the design as it stands
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_receipts_after_timeout": "a receipt for a resent retry behind 11 other retries is lost, "
+        "so the retry stays taken (DESC_LEVEL 1,023 against 1,024) and is resent twice",
+    "test_receipts_behind_unreported_pushes": "receipts for retries behind 9 unreported pushes "
+        "free nothing (DESC_LEVEL 1,011 against 1,015), and the first retry is resent after the "
+        "head moves",
+}
 
 
 def known(name):
@@ -438,6 +555,8 @@ def known(name):
 TESTS = [
     "test_four_retry_receipts",
     "test_many_retry_receipts",
+    "test_receipts_after_timeout",
+    "test_receipts_behind_unreported_pushes",
     "test_receipt_after_rnr_nack",
     "test_receipt_after_cie_nack",
     "test_receipt_of_older_attempt",
