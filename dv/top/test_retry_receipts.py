@@ -377,6 +377,70 @@ async def test_receipt_after_cie_nack(dut):
     await end_checks(env)
 
 
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_mixed_answers_to_retries(dut):
+    """Four retries answered in one burst by an RNR NACK, a CIE NACK, an ACK with a receipt
+    repeated in a second ACK, and another RNR NACK: each retry is freed, the two new retries
+    are sent once each, and the CIE push is closed by a resync."""
+    env, rx = await begin(dut, 7110)
+    conn = 112
+    text = "mixed answers"
+    peer = await connect(env, conn)
+    firsts, retries = await first_retries(env, rx, peer, 4, length=11)
+    retry_a, retry_b, retry_c, retry_d = retries
+    base, end = firsts[0].header.psn, firsts[-1].header.psn + 1
+    txn_b = txn_of(env, peer, retry_b)
+    txn_b.expected = (lay.ST_CIE, 33, 11)
+    await wait_cycles(env, 40)
+    receipt = (retry_c.header.psn, 1)
+    first = nack(peer, lay.NK_RNR, retry_a, 1, delay=1)
+    await deliver(env, rx, [
+        first,
+        nack(peer, lay.NK_CIE, retry_b, 1, code=33),
+        ack(peer, end, base, retry_c.header.t1, receipt=receipt),
+        ack(peer, end, base, retry_c.header.t1, receipt=receipt),
+        nack(peer, lay.NK_RNR, retry_d, 1, delay=1)],
+        f"{text}: RNR NACK, CIE NACK, two ACKs with one receipt, RNR NACK")
+    _, taken = taken_at(rx, first)
+
+    # Only the new retries and the resync hold descriptors
+    psn_a, psn_b, psn_c, psn_d = (r.header.psn for r in retries)
+    await wait_until(env, lambda: copy_of(env, conn, psn_a, 2) and copy_of(env, conn, psn_d, 2),
+                     4000, f"{text}: retries of attempt 2", step=5)
+    again = [copy_of(env, conn, psn, 2) for psn in (psn_a, psn_d)]
+    for packet in again:
+        delivered(env, peer, packet, retry=1)
+    await wait_cycles(env, 100)
+    resyncs = sent(env, conn, lay.PT_RESYNC, psn_b)
+    env.model.check(resyncs, f"{text}: no resync for PSN {psn_b}")
+    await check_level(env, CFG.pool - 3, f"{text}, two retries of attempt 2 and a resync out")
+
+    # Free the new retries with their receipts and stay silent
+    await deliver(env, rx, [ack(peer, end, base, packet.header.t1, receipt=(packet.header.psn, 2))
+                            for packet in again], f"{text}: ACKs with the receipts of attempt 2")
+    await wait_cycles(env, 400)
+    await check_level(env, CFG.pool - 1, f"{text}, only the resync out")
+    await wait_cycles(env, int(10_000 / CYCLE_NS))
+    log_pushes(env, conn)
+    for psn in (psn_a, psn_d):
+        check_not_resent(env, conn, psn, taken, (0, 1), text)
+        count = len(copies_since(env, conn, psn, taken, (2,)))
+        env.model.check(count == 1, f"{text}: retry of PSN {psn} attempt 2 sent {count} times, "
+                        "expected once")
+    for psn in (psn_b, psn_c):
+        check_not_resent(env, conn, psn, taken, range(8), text)
+    env.model.check(txn_b.completion is None, f"{text}: CIE push completed before the push ahead")
+    env.model.assert_clean()
+
+    # Acknowledge every PSN, the CIE push's closed by its resync
+    txns = [succeeds(env, peer, firsts[index]) for index in (0, 2, 3)]
+    resyncs = sent(env, conn, lay.PT_RESYNC, psn_b)
+    await deliver(env, rx, [ack(peer, end, end, resyncs[-1][0].header.t1)], f"{text}: ACK of all")
+    await wait_completed(env, txns + [txn_b], text)
+    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, psn_b, retry_b.header.rsn)], text)
+    await end_checks(env)
+
+
 # Receipts of other attempts
 
 
@@ -559,6 +623,7 @@ TESTS = [
     "test_receipts_behind_unreported_pushes",
     "test_receipt_after_rnr_nack",
     "test_receipt_after_cie_nack",
+    "test_mixed_answers_to_retries",
     "test_receipt_of_older_attempt",
     "test_receipt_beside_order_wait",
     "test_receipt_behind_ack_base",
