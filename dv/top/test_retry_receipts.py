@@ -441,6 +441,104 @@ async def test_mixed_answers_to_retries(dut):
     await end_checks(env)
 
 
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rnr_nacks_of_first_copies(dut):
+    """RNR NACKs of four first copies on consecutive cycles, with no ACK, free all four copies,
+    because each NACK names its PSN. Receipts of the retries then free those."""
+    env, rx = await begin(dut, 7111)
+    conn = 113
+    text = "NACKs of first copies"
+    peer = await connect(env, conn)
+    firsts = [p for p, _ in await push(env, peer, 4)]
+    for packet in firsts:
+        delivered(env, peer, packet)
+    await wait_cycles(env, 40)
+    _, taken = await deliver(env, rx, [nack(peer, lay.NK_RNR, packet, 0, delay=1)
+                                       for packet in firsts], f"{text}: four RNR NACKs, no ACK")
+    await wait_until(env, lambda: all(copy_of(env, conn, p.header.psn, 1) for p in firsts), 4000,
+                     f"{text}: retries of attempt 1", step=5)
+    retries = [copy_of(env, conn, p.header.psn, 1) for p in firsts]
+    for retry in retries:
+        delivered(env, peer, retry, retry=1)
+    await wait_cycles(env, 100)
+    await check_level(env, CFG.pool - 4, f"{text}, four retries out")
+
+    # Receipts of the retries, still with no base moved
+    base = firsts[0].header.psn
+    _, receipts = await deliver(env, rx, [
+        ack(peer, base, base, retry.header.t1, receipt=(retry.header.psn, 1))
+        for retry in retries], f"{text}: four ACKs with one receipt each")
+    await wait_cycles(env, 1000)
+    await check_level(env, CFG.pool, f"{text}, after the receipts")
+    await wait_cycles(env, int(SILENCE_NS / CYCLE_NS))
+    log_pushes(env, conn)
+    for packet in firsts:
+        check_not_resent(env, conn, packet.header.psn, taken, (0,), text)
+        check_not_resent(env, conn, packet.header.psn, receipts, (1,), text)
+    env.model.assert_clean()
+
+    await acknowledge_all(env, rx, peer, firsts, retries[-1].header.t1, text)
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_receipts_across_a_long_list(dut):
+    """Retries placed 8, 16 and 24 deep in the send order, each behind seven pushes the peer
+    has not reported, are freed by receipts in consecutive ACKs taken in another order."""
+    env, rx = await start(dut, 7112)
+    rto = 20_000
+    await set_params(env, rto_min=rto, retx_limit=RETX_LIMIT_MAX, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX, reorder_window=PARAM_MAX)
+    conn = 114
+    text = "long send order"
+    peer = await connect(env, conn)
+    pushes, answered, retries = [], [], []
+    for stage in range(3):
+        pushes += [p for p, _ in await push(env, peer, 8)]
+        answered.append(pushes[-1])
+        delivered(env, peer, pushes[-1])
+        base = pushes[0].header.psn
+        bitmap = sum(1 << (packet.header.psn - base) for packet in answered)
+        await deliver(env, rx, [ack(peer, base, base, pushes[-1].header.t1, rcv_bitmap=bitmap),
+                                nack(peer, lay.NK_RNR, pushes[-1], 0, delay=1)],
+                      f"{text}: EACK reporting PSN {pushes[-1].header.psn}, then its RNR NACK")
+        psn = pushes[-1].header.psn
+        await wait_until(env, lambda: copy_of(env, conn, psn, 1), 4000,
+                         f"{text}: retry of PSN {psn}", step=5)
+        retries.append(copy_of(env, conn, psn, 1))
+        delivered(env, peer, retries[-1], retry=1)
+    await wait_cycles(env, 100)
+    unreported = len(pushes) - len(answered)
+    await check_level(env, CFG.pool - unreported - 3, f"{text}, three retries out")
+
+    # Receipts in another order than the send order
+    order = [retries[2], retries[0], retries[1]]
+    _, taken = await deliver(env, rx, [
+        ack(peer, base, base, retry.header.t1, rcv_bitmap=bitmap, receipt=(retry.header.psn, 1))
+        for retry in order], f"{text}: ACKs with the receipts of PSNs "
+        f"{[r.header.psn for r in order]}")
+    await wait_cycles(env, 2000)
+    await check_level(env, CFG.pool - unreported, f"{text}, 2,000 cycles after the receipts")
+
+    # Report the other pushes, then wait past the retransmit timeout
+    for packet in pushes:
+        if packet not in answered:
+            delivered(env, peer, packet)
+    end = pushes[-1].header.psn + 1
+    await deliver(env, rx, [ack(peer, end, base, retries[-1].header.t1)],
+                  f"{text}: BACK reporting every push received")
+    await wait_cycles(env, 1000)
+    await check_level(env, CFG.pool, f"{text}, every push reported")
+    await wait_cycles(env, int((rto + 2 * TIMER_SLACK_NS) / CYCLE_NS))
+    log_pushes(env, conn)
+    for retry in retries:
+        check_not_resent(env, conn, retry.header.psn, taken, (0, 1), text)
+    env.model.assert_clean()
+
+    await acknowledge_all(env, rx, peer, pushes, retries[-1].header.t1, text)
+    await end_checks(env)
+
+
 # Receipts of other attempts
 
 
@@ -603,13 +701,7 @@ async def test_receipt_behind_ack_base(dut):
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues: these fail on the design as it stands
-KNOWN_ISSUES = {
-    "test_receipts_after_timeout": "a receipt for a resent retry behind 11 other retries is lost, "
-        "so the retry stays taken (DESC_LEVEL 1,023 against 1,024) and is resent twice",
-    "test_receipts_behind_unreported_pushes": "receipts for retries behind 9 unreported pushes "
-        "free nothing (DESC_LEVEL 1,011 against 1,015), and the first retry is resent after the "
-        "head moves",
-}
+KNOWN_ISSUES = {}
 
 
 def known(name):
@@ -624,6 +716,8 @@ TESTS = [
     "test_receipt_after_rnr_nack",
     "test_receipt_after_cie_nack",
     "test_mixed_answers_to_retries",
+    "test_rnr_nacks_of_first_copies",
+    "test_receipts_across_a_long_list",
     "test_receipt_of_older_attempt",
     "test_receipt_beside_order_wait",
     "test_receipt_behind_ack_base",
