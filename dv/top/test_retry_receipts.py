@@ -17,7 +17,7 @@ from model import registers as reg  # noqa: E402
 from env.harness import known_issue, run_harness  # noqa: E402
 from test_findings import FREE_MARGIN, set_params  # noqa: E402
 from test_lossy import Peer  # noqa: E402
-from test_review import wait_until  # noqa: E402
+from test_review import wait_state, wait_until  # noqa: E402
 from test_sender_recovery import (CYCLE_NS, PARAM_MAX, RETX_LIMIT_MAX, TIMER_SLACK_NS,  # noqa: E402
                                   ack, check_error_queue, check_only_resync_held,
                                   check_prompt_completion, check_resync_resends, connect, deliver,
@@ -481,20 +481,16 @@ async def test_rnr_nacks_of_first_copies(dut):
     await end_checks(env)
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
-async def test_receipts_across_a_long_list(dut):
-    """Retries placed 8, 16 and 24 deep in the send order, each behind seven pushes the peer
-    has not reported, are freed by receipts in consecutive ACKs taken in another order."""
-    env, rx = await start(dut, 7112)
-    rto = 20_000
-    await set_params(env, rto_min=rto, retx_limit=RETX_LIMIT_MAX, probe_min=PARAM_MAX,
-                     lost_nack_timeout=PARAM_MAX, reorder_window=PARAM_MAX)
-    conn = 114
-    text = "long send order"
-    peer = await connect(env, conn)
+async def long_list(env, rx, peer, text, stages=3, kept=7):
+    """Stages of kept pushes the peer never reports, each followed by one push that it reports
+    received and answers RNR, so each retry lies behind the kept pushes of every stage.
+
+    Returns the pushes, the answered ones, their retries and the EACK bitmap reporting them.
+    """
+    conn = peer.conn
     pushes, answered, retries = [], [], []
-    for stage in range(3):
-        pushes += [p for p, _ in await push(env, peer, 8)]
+    for stage in range(stages):
+        pushes += [p for p, _ in await push(env, peer, kept + 1)]
         answered.append(pushes[-1])
         delivered(env, peer, pushes[-1])
         base = pushes[0].header.psn
@@ -507,6 +503,26 @@ async def test_receipts_across_a_long_list(dut):
                          f"{text}: retry of PSN {psn}", step=5)
         retries.append(copy_of(env, conn, psn, 1))
         delivered(env, peer, retries[-1], retry=1)
+    return pushes, answered, retries, bitmap
+
+
+async def long_list_parameters(env, rto):
+    await set_params(env, rto_min=rto, retx_limit=RETX_LIMIT_MAX, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX, reorder_window=PARAM_MAX)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_receipts_across_a_long_list(dut):
+    """Retries placed 8, 16 and 24 deep in the send order, each behind seven pushes the peer
+    has not reported, are freed by receipts in consecutive ACKs taken in another order."""
+    env, rx = await start(dut, 7112)
+    rto = 20_000
+    await long_list_parameters(env, rto)
+    conn = 114
+    text = "long send order"
+    peer = await connect(env, conn)
+    pushes, answered, retries, bitmap = await long_list(env, rx, peer, text)
+    base = pushes[0].header.psn
     await wait_cycles(env, 100)
     unreported = len(pushes) - len(answered)
     await check_level(env, CFG.pool - unreported - 3, f"{text}, three retries out")
@@ -536,6 +552,51 @@ async def test_receipts_across_a_long_list(dut):
     env.model.assert_clean()
 
     await acknowledge_all(env, rx, peer, pushes, retries[-1].header.t1, text)
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_teardown_behind_receipts(dut):
+    """A teardown 0 to 200 cycles after receipts for retries deep in the send order ends every
+    push TORN_DOWN and gives every descriptor back, and the connection set up again works."""
+    env, rx = await start(dut, 7113)
+    await long_list_parameters(env, 20_000)
+    bus = env.regs["u"]
+    for conn, delay in ((115, 0), (116, 40), (117, 200)):
+        text = f"connection {conn}, teardown {delay} cycles after the receipts"
+        peer = await connect(env, conn)
+        pushes, _, retries, bitmap = await long_list(env, rx, peer, text)
+        base = pushes[0].header.psn
+        await wait_cycles(env, 40)
+        await deliver(env, rx, [
+            ack(peer, base, base, retry.header.t1, rcv_bitmap=bitmap,
+                receipt=(retry.header.psn, 1)) for retry in reversed(retries)],
+            f"{text}: ACKs with the receipts of the retries, last first")
+
+        # Tear down while the walks run
+        await wait_cycles(env, delay)
+        env.model.tearing_down("u", conn)
+        await bus.tear_down(conn)
+        await wait_state(env, "u", conn, lay.CONN_IDLE)
+        env.model.tear_down("u", conn)
+        env.model.tear_down("peer", peer.peer_id)
+        txns = [txn_of(env, peer, packet) for packet in pushes]
+        await wait_completed(env, txns, text)
+        statuses = {lay.STATUS_NAMES[t.completion.status] for t in txns}
+        cocotb.log.info("%s: pushes completed %s", text, statuses)
+        env.model.check(statuses == {"TORN_DOWN"}, f"{text}: pushes completed {statuses}")
+        await wait_cycles(env, 1000)
+        await check_level(env, CFG.pool, f"{text}, connection IDLE")
+
+        # Set the connection up again and acknowledge two pushes
+        peer = await connect(env, conn)
+        again = [p for p, _ in await push(env, peer, 2)]
+        for packet in again:
+            delivered(env, peer, packet)
+        await acknowledge_all(env, rx, peer, again, again[-1].header.t1, f"{text}, set up again")
+        await wait_cycles(env, 1000)
+        await check_level(env, CFG.pool, f"{text}, set up again and acknowledged")
+        env.model.assert_clean()
     await end_checks(env)
 
 
@@ -718,6 +779,7 @@ TESTS = [
     "test_mixed_answers_to_retries",
     "test_rnr_nacks_of_first_copies",
     "test_receipts_across_a_long_list",
+    "test_teardown_behind_receipts",
     "test_receipt_of_older_attempt",
     "test_receipt_beside_order_wait",
     "test_receipt_behind_ack_base",
