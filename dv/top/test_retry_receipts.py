@@ -43,14 +43,15 @@ async def begin(dut, seed):
     return env, rx
 
 
-async def connect_ordered(env, conn):
-    """Set up an ordered connection whose far end the test plays."""
+async def connect_at(env, conn, ordered=False, psn=0):
+    """Set up a connection whose far end the test plays, sending from a chosen data PSN."""
     peer_id = 0x100 + conn
-    env.model_set_up("u", conn, peer_id, True, "peer")
+    env.model_set_up("u", conn, peer_id, ordered, "peer", send_psns=(psn, 0))
     env.wire.forget_flow("peer", peer_id)
-    env.model.set_up("peer", peer_id, conn, True, "u")
-    await env.regs["u"].set_up(conn, peer_id, True)
-    cocotb.log.info("ordered connection %d set up with peer %#x", conn, peer_id)
+    env.model.set_up("peer", peer_id, conn, ordered, "u")
+    await env.regs["u"].set_up(conn, peer_id, ordered, initial=(psn, 0, 0, 0))
+    cocotb.log.info("%s connection %d set up with peer %#x, first PSN %#x",
+                    "ordered" if ordered else "unordered", conn, peer_id, psn)
     return Peer(env, conn, peer_id)
 
 
@@ -678,7 +679,7 @@ async def test_receipt_beside_order_wait(dut):
     for conn, nack_first in ((74, True), (75, False)):
         side = "before" if nack_first else "after"
         text = f"connection {conn}, order-wait NACK {side} the receipt"
-        peer = await connect_ordered(env, conn)
+        peer = await connect_at(env, conn, ordered=True)
         firsts, (retry_a, retry_b) = await first_retries(env, rx, peer, 2, accepted=[0])
         psn_a, psn_b = retry_a.header.psn, retry_b.header.psn
         base, end = psn_a, psn_b + 1
@@ -759,6 +760,49 @@ async def test_receipt_behind_ack_base(dut):
     await end_checks(env)
 
 
+# Sequence wrap
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_receipts_across_psn_wrap(dut):
+    """Receipts for four retries whose PSNs run across the wrap free all four, and a late
+    receipt from an older ACK after the acknowledged base passed the wrap frees nothing more."""
+    env, rx = await begin(dut, 7114)
+    conn = 118
+    text = "receipts across the wrap"
+    peer = await connect_at(env, conn, psn=lay.SEQ_MOD - 2)
+    firsts, retries = await first_retries(env, rx, peer, 4)
+    base, end = firsts[0].header.psn, (firsts[-1].header.psn + 1) % lay.SEQ_MOD
+    cocotb.log.info("%s: PSNs %s", text, [p.header.psn for p in firsts])
+    await wait_cycles(env, 40)
+    _, taken = await deliver(env, rx, [
+        ack(peer, end, base, retry.header.t1, receipt=(retry.header.psn, 1))
+        for retry in retries], f"{text}: four ACKs with one receipt each")
+    await wait_cycles(env, 1000)
+    await check_level(env, CFG.pool, f"{text}, 1,000 cycles after the receipts")
+    await wait_cycles(env, int(SILENCE_NS / CYCLE_NS))
+    log_pushes(env, conn)
+    for retry in retries:
+        check_not_resent(env, conn, retry.header.psn, taken, (0, 1), text)
+    await acknowledge_all(env, rx, peer, firsts, retries[-1].header.t1, text)
+
+    # A late receipt while two later pushes hold descriptors
+    later = [p for p, _ in await push(env, peer, 2)]
+    await wait_cycles(env, 100)
+    await check_level(env, CFG.pool - 2, f"{text}, two later pushes out")
+    second = retries[1]
+    await deliver(env, rx, [ack(peer, end, base, second.header.t1,
+                                receipt=(second.header.psn, 1))],
+                  f"{text}: older ACK with the receipt of PSN {second.header.psn}")
+    await wait_cycles(env, 1000)
+    await check_level(env, CFG.pool - 2, f"{text}, after the late receipt")
+    env.model.assert_clean()
+    for packet in later:
+        delivered(env, peer, packet)
+    await acknowledge_all(env, rx, peer, later, later[-1].header.t1, text)
+    await end_checks(env)
+
+
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues: these fail on the design as it stands
@@ -780,6 +824,7 @@ TESTS = [
     "test_rnr_nacks_of_first_copies",
     "test_receipts_across_a_long_list",
     "test_teardown_behind_receipts",
+    "test_receipts_across_psn_wrap",
     "test_receipt_of_older_attempt",
     "test_receipt_beside_order_wait",
     "test_receipt_behind_ack_base",
