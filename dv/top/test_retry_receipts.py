@@ -606,8 +606,8 @@ async def test_teardown_behind_receipts(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_receipt_of_older_attempt(dut):
-    """A receipt for an earlier attempt frees nothing, so the retry is resent at its timeout,
-    and the receipt of the retry's own attempt then frees it."""
+    """A repeated NACK and a receipt for an earlier attempt free nothing, so the retry is resent
+    at its timeout, and the receipt of the retry's own attempt then frees it."""
     env, rx = await begin(dut, 7104)
     conn = 73
     peer = await connect(env, conn)
@@ -623,9 +623,11 @@ async def test_receipt_of_older_attempt(dut):
     await wait_cycles(env, 100)
     await check_level(env, CFG.pool - 1, "retry of attempt 2 in flight, attempt 1 NACKed")
 
-    # Stale receipt of attempt 1
-    await deliver(env, rx, [ack(peer, end, psn, retry_a2.header.t1, receipt=(psn, 1))],
-                  f"ACK with the receipt of PSN {psn} attempt 1")
+    # Stale receipt of attempt 1, behind a repeat of its NACK
+    await deliver(env, rx, [nack(peer, lay.NK_RNR, retry_a, 1, delay=1),
+                            ack(peer, end, psn, retry_a2.header.t1, receipt=(psn, 1))],
+                  f"RNR NACK of attempt 1 again, then an ACK with the receipt of PSN {psn} "
+                  "attempt 1")
     await wait_cycles(env, 400)
     await check_level(env, CFG.pool - 1, "after the receipt of attempt 1")
 
@@ -637,6 +639,8 @@ async def test_receipt_of_older_attempt(dut):
         await wait_cycles(env, 10)
     copies = [p for p, _ in sent(env, conn, lay.PT_PUSH, psn) if p.header.attempt == 2]
     log_pushes(env, conn)
+    later = [p.header.attempt for p, _ in sent(env, conn, lay.PT_PUSH, psn) if p.header.attempt > 2]
+    env.model.check(not later, f"attempts {later} sent after a repeated NACK of attempt 1")
     if len(copies) < 2:
         env.model.check(False, f"retry of attempt 2 not resent within {limit_ns} ns after the "
                         f"receipt of attempt 1, expected at its timeout of {RTO_NS} ns")
