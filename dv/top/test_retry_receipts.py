@@ -676,47 +676,52 @@ def order_wait(peer, packet):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_receipt_beside_order_wait(dut):
-    """On an ordered connection the peer accepts the retry of its blocker and refuses the retry
-    behind it. The receipt frees the first, and the refused copy is held for RTO_MIN after its
-    order-wait NACK and then resent, with the NACK before or after the receipt."""
+    """On an ordered connection the peer accepts the retry of its blocker and refuses the
+    retries behind it. The receipt frees the first, and each refused copy is held for RTO_MIN
+    after its order-wait NACK and then resent once. The NACK comes before or after the
+    receipt, or two NACKs come on either side of it."""
     env, rx = await begin(dut, 7105)
-    for conn, nack_first in ((74, True), (75, False)):
-        side = "before" if nack_first else "after"
-        text = f"connection {conn}, order-wait NACK {side} the receipt"
+    for conn, pattern in ((74, "NR"), (75, "RN"), (119, "NRN")):
+        text = f"connection {conn}, order-wait NACKs and receipt in the order {pattern}"
         peer = await connect_at(env, conn, ordered=True)
-        firsts, (retry_a, retry_b) = await first_retries(env, rx, peer, 2, accepted=[0])
-        psn_a, psn_b = retry_a.header.psn, retry_b.header.psn
-        base, end = psn_a, psn_b + 1
+        count = pattern.count("N") + 1
+        firsts, retries = await first_retries(env, rx, peer, count, accepted=[0])
+        psn_a = retries[0].header.psn
+        base, end = psn_a, firsts[-1].header.psn + 1
         await wait_cycles(env, 40)
-        refusal = order_wait(peer, retry_b)
-        receipt = ack(peer, end, base, retry_a.header.t1, receipt=(psn_a, 1))
-        packets = [refusal, receipt] if nack_first else [receipt, refusal]
-        await deliver(env, rx, packets, f"{text}: order-wait NACK of PSN {psn_b} attempt 1 and "
-                      f"ACK with the receipt of PSN {psn_a} attempt 1")
-        refused_ns, refused = taken_at(rx, refusal)
+        receipt = ack(peer, end, base, retries[0].header.t1, receipt=(psn_a, 1))
+        refusals = [order_wait(peer, retry) for retry in retries[1:]]
+        queue = list(refusals)
+        packets = [receipt if kind == "R" else queue.pop(0) for kind in pattern]
+        await deliver(env, rx, packets, f"{text}: order-wait NACKs of PSNs "
+                      f"{[r.header.psn for r in retries[1:]]} and the receipt of PSN {psn_a}")
         _, taken = taken_at(rx, receipt)
         await wait_cycles(env, 400)
-        await check_level(env, CFG.pool - 1, f"{text}, refused retry held")
+        await check_level(env, CFG.pool - len(refusals), f"{text}, refused retries held")
 
-        # The refused copy comes back when its hold ends
+        # Each refused copy comes back when its hold ends
         limit_ns = RTO_NS + 4 * TIMER_SLACK_NS
-        await wait_until(env, lambda: copies_since(env, conn, psn_b, refused, (1,)),
-                         int(limit_ns / CYCLE_NS), f"{text}: resend of the refused copy", step=5)
-        resend = [p for p, c in sent(env, conn, lay.PT_PUSH, psn_b, after=refused + FREE_MARGIN)
-                  if p.header.attempt == 1][0]
-        held = since(resend.header.t1, refused_ns % lay.TIME_MOD)
-        cocotb.log.info("%s: refused copy resent %d ns after its NACK", text, held)
-        env.model.check(RTO_NS <= held <= RTO_NS + TIMER_SLACK_NS, f"{text}: refused copy "
-                        f"resent {held} ns after its order-wait NACK, expected after {RTO_NS} ns")
-        delivered(env, peer, resend, retry=1)
+        for retry, refusal in zip(retries[1:], refusals):
+            psn = retry.header.psn
+            refused_ns, refused = taken_at(rx, refusal)
+            await wait_until(env, lambda: copies_since(env, conn, psn, refused, (1,)),
+                             int(limit_ns / CYCLE_NS), f"{text}: resend of PSN {psn}", step=5)
+            resend = [p for p, c in sent(env, conn, lay.PT_PUSH, psn, after=refused + FREE_MARGIN)
+                      if p.header.attempt == 1][0]
+            held = since(resend.header.t1, refused_ns % lay.TIME_MOD)
+            cocotb.log.info("%s: PSN %d resent %d ns after its NACK", text, psn, held)
+            env.model.check(RTO_NS <= held <= RTO_NS + TIMER_SLACK_NS, f"{text}: PSN {psn} resent "
+                            f"{held} ns after its order-wait NACK, expected after {RTO_NS} ns")
+            delivered(env, peer, resend, retry=1)
         await wait_cycles(env, 400)
         log_pushes(env, conn)
         check_not_resent(env, conn, psn_a, taken, (0, 1), text)
-        count = len(copies_since(env, conn, psn_b, refused, (1,)))
-        env.model.check(count == 1, f"{text}: refused copy resent {count} times")
+        for retry, refusal in zip(retries[1:], refusals):
+            count = len(copies_since(env, conn, retry.header.psn, taken_at(rx, refusal)[1], (1,)))
+            env.model.check(count == 1, f"{text}: PSN {retry.header.psn} resent {count} times")
         env.model.assert_clean()
 
-        await acknowledge_all(env, rx, peer, firsts, resend.header.t1, text)
+        await acknowledge_all(env, rx, peer, firsts, retries[-1].header.t1, text)
     await end_checks(env)
 
 
