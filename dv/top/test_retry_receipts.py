@@ -204,6 +204,56 @@ async def test_many_retry_receipts(dut):
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_many_nacks_of_retries(dut):
+    """RNR NACKs of 32 retries on 16 connections, on consecutive cycles, free all 32, so only
+    the 32 new retries hold descriptors, and their receipts then free those."""
+    env, rx = await begin(dut, 7115)
+    text = "32 NACKs of retries"
+    groups = []
+    for conn in range(120, 136):
+        peer = await connect(env, conn)
+        firsts = [p for p, _ in await push(env, peer, 2)]
+        groups.append((peer, firsts, range(2), range(2)))
+    retries = [retry for each in await answer_rnr(env, rx, groups) for retry in each]
+    peers = [peer for peer, _, _, _ in groups for _ in range(2)]
+    await wait_cycles(env, 40)
+    _, taken = await deliver(env, rx, [nack(peer, lay.NK_RNR, retry, 1, delay=1)
+                                       for peer, retry in zip(peers, retries)],
+                             f"{text}: RNR NACKs of attempt 1")
+
+    def second(peer, retry):
+        return copy_of(env, peer.conn, retry.header.psn, 2)
+
+    await wait_until(env, lambda: all(second(p, r) for p, r in zip(peers, retries)), 8000,
+                     f"{text}: retries of attempt 2", step=5)
+    again = [second(p, r) for p, r in zip(peers, retries)]
+    for peer, packet in zip(peers, again):
+        delivered(env, peer, packet, retry=1)
+    await wait_cycles(env, 200)
+    await check_level(env, CFG.pool - len(again), f"{text}, retries of attempt 2 out")
+
+    # Receipts of attempt 2, then silence
+    pushes = {peer.conn: firsts for peer, firsts, _, _ in groups}
+    acks = []
+    for peer, packet in zip(peers, again):
+        firsts = pushes[peer.conn]
+        acks.append(ack(peer, firsts[-1].header.psn + 1, firsts[0].header.psn, packet.header.t1,
+                        receipt=(packet.header.psn, 2)))
+    _, receipts = await deliver(env, rx, acks, f"{text}: ACKs with the receipts of attempt 2")
+    await wait_cycles(env, 1000)
+    await check_level(env, CFG.pool, f"{text}, after the receipts")
+    await wait_cycles(env, int(SILENCE_NS / CYCLE_NS))
+    for peer, retry in zip(peers, retries):
+        check_not_resent(env, peer.conn, retry.header.psn, taken, (0, 1), text)
+        check_not_resent(env, peer.conn, retry.header.psn, receipts, (2,), text)
+    env.model.assert_clean()
+
+    for peer, firsts, _, _ in groups:
+        await acknowledge_all(env, rx, peer, firsts, firsts[-1].header.t1, text)
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_receipts_after_timeout(dut):
     """Receipts that arrive after the retransmit timeout has begun to resend the retries free
     every retry, with 4 and with 12 retries, and none is sent again."""
@@ -825,6 +875,7 @@ def known(name):
 TESTS = [
     "test_four_retry_receipts",
     "test_many_retry_receipts",
+    "test_many_nacks_of_retries",
     "test_receipts_after_timeout",
     "test_receipts_behind_unreported_pushes",
     "test_receipt_after_rnr_nack",
