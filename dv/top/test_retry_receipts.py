@@ -285,6 +285,36 @@ async def test_receipts_after_timeout(dut):
     await end_checks(env)
 
 
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_receipt_at_the_timeout(dut):
+    """A receipt taken from 60 cycles before to 60 cycles after its retry's retransmit timeout
+    frees the retry exactly once, and no copy leaves after it."""
+    env, rx = await begin(dut, 7116)
+    timeout_cycles = int(RTO_NS / CYCLE_NS)
+    for round_index, offset in enumerate(range(-60, 61, 6)):
+        conn = 140 + round_index
+        text = f"connection {conn}, receipt {offset} cycles from the timeout"
+        peer = await connect(env, conn)
+        firsts, (retry,) = await first_retries(env, rx, peer, 1)
+        psn = retry.header.psn
+        (sent_cycle,) = [c for p, c in sent(env, conn, lay.PT_PUSH, psn) if p is retry]
+        await wait_cycles(env, sent_cycle + timeout_cycles + offset - env.loop.cycle)
+        _, taken = await deliver(env, rx, [ack(peer, psn + 1, psn, retry.header.t1,
+                                               receipt=(psn, 1))], f"{text}: receipt")
+        await wait_cycles(env, 1000)
+        copies = [c - sent_cycle for p, c in sent(env, conn, lay.PT_PUSH, psn)
+                  if p.header.attempt == 1][1:]
+        cocotb.log.info("%s: taken %d cycles after the retry, resends at %s", text,
+                        taken - sent_cycle, copies)
+        await check_level(env, CFG.pool, text)
+        check_not_resent(env, conn, psn, taken, (0, 1), text)
+        await acknowledge_all(env, rx, peer, firsts, retry.header.t1, text)
+    await wait_cycles(env, int(SILENCE_NS / CYCLE_NS))
+    await check_level(env, CFG.pool, "every round acknowledged")
+    env.model.assert_clean()
+    await end_checks(env)
+
+
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_receipts_behind_unreported_pushes(dut):
     """Receipts of two retries queued behind pushes the peer has not reported free both retries
@@ -877,6 +907,7 @@ TESTS = [
     "test_many_retry_receipts",
     "test_many_nacks_of_retries",
     "test_receipts_after_timeout",
+    "test_receipt_at_the_timeout",
     "test_receipts_behind_unreported_pushes",
     "test_receipt_after_rnr_nack",
     "test_receipt_after_cie_nack",
