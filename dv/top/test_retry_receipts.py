@@ -145,7 +145,7 @@ async def acknowledge_all(env, rx, peer, firsts, echo_t1, text):
     await wait_completed(env, txns, text)
 
 
-# Receipts in consecutive ACKs
+# Send both receipts
 
 
 async def receipt_burst(env, rx, conns, count, text):
@@ -160,7 +160,7 @@ async def receipt_burst(env, rx, conns, count, text):
     rounds = [(peer, firsts, each) for (peer, firsts, _, _), each in zip(groups, retries)]
     await wait_cycles(env, 40)
 
-    # Send one receipt per ACK, back to back, taking the connections in turn
+    # Send one receipt per ACK
     acks = []
     for index in range(count):
         for peer, firsts, retries in rounds:
@@ -171,7 +171,7 @@ async def receipt_burst(env, rx, conns, count, text):
     await wait_cycles(env, 1000)
     await check_level(env, CFG.pool, f"{text}: 1,000 cycles after the receipts")
 
-    # Stay silent for several retransmit timeouts
+    # Stay silent past the timeouts
     await wait_cycles(env, int(SILENCE_NS / CYCLE_NS))
     for peer, firsts, retries in rounds:
         log_pushes(env, peer.conn)
@@ -232,7 +232,7 @@ async def test_many_nacks_of_retries(dut):
     await wait_cycles(env, 200)
     await check_level(env, CFG.pool - len(again), f"{text}, retries of attempt 2 out")
 
-    # Receipts of attempt 2, then silence
+    # Free the new retries
     pushes = {peer.conn: firsts for peer, firsts, _, _ in groups}
     acks = []
     for peer, packet in zip(peers, again):
@@ -268,7 +268,7 @@ async def test_receipts_after_timeout(dut):
         await wait_cycles(env, 400)
         log_pushes(env, conn)
 
-        # One receipt per ACK, back to back
+        # Send one receipt per ACK
         base, end = firsts[0].header.psn, firsts[-1].header.psn + 1
         _, taken = await deliver(env, rx, [
             ack(peer, end, base, retry.header.t1, receipt=(retry.header.psn, 1))
@@ -343,7 +343,7 @@ async def test_receipts_behind_unreported_pushes(dut):
             delivered(env, peer, retry, retry=1)
         await wait_cycles(env, 40)
 
-        # Receipts in consecutive ACKs
+        # Send both receipts
         _, taken = await deliver(env, rx, [
             ack(peer, base, base, retry.header.t1, rcv_bitmap=bitmap,
                 receipt=(retry.header.psn, 1)) for retry in retries],
@@ -351,7 +351,7 @@ async def test_receipts_behind_unreported_pushes(dut):
         await wait_cycles(env, 1000)
         await check_level(env, CFG.pool - unreported, f"{text}, 1,000 cycles after the receipts")
 
-        # Report the first pushes, which moves the head past them
+        # Report the first pushes
         for packet in firsts[:unreported]:
             delivered(env, peer, packet)
             succeeds(env, peer, packet)
@@ -389,7 +389,7 @@ async def test_receipt_after_rnr_nack(dut):
         ack(peer, end, base, retry_b.header.t1, receipt=(psn_b, 1))],
         f"RNR NACK of PSN {psn_a} attempt 1, then an ACK with the receipt of PSN {psn_b}")
 
-    # Only the new retry holds a descriptor
+    # Count the held descriptors
     await wait_until(env, lambda: copy_of(env, conn, psn_a, 2), 4000, "retry of attempt 2",
                      step=5)
     retry_a2 = copy_of(env, conn, psn_a, 2)
@@ -397,7 +397,7 @@ async def test_receipt_after_rnr_nack(dut):
     await wait_cycles(env, 100)
     await check_level(env, CFG.pool - 1, "retry of attempt 2 in flight")
 
-    # Free the new retry with its receipt and stay silent
+    # Free the new retry, then stay silent
     await deliver(env, rx, [ack(peer, end, base, retry_a2.header.t1, receipt=(psn_a, 2))],
                   f"ACK with the receipt of PSN {psn_a} attempt 2")
     await wait_cycles(env, int(SILENCE_NS / CYCLE_NS))
@@ -432,7 +432,7 @@ async def test_receipt_after_cie_nack(dut):
                   f"PSN {psn_b}")
     _, taken = taken_at(rx, cie)
 
-    # Watch the resync while the peer is silent
+    # Watch the resync
     text = "CIE NACK beside a receipt"
     await wait_cycles(env, int(10_000 / CYCLE_NS))
     log_pushes(env, conn)
@@ -445,7 +445,7 @@ async def test_receipt_after_cie_nack(dut):
     await check_only_resync_held(env, text)
     env.model.assert_clean()
 
-    # Acknowledge both PSNs, the first closed by its resync
+    # Acknowledge both PSNs
     txn_b = succeeds(env, peer, firsts[1])
     last_t1 = resyncs[-1][0].header.t1 if resyncs else retry_b.header.t1
     _, closed = await deliver(env, rx, [ack(peer, end, end, last_t1)], "ACK of both PSNs")
@@ -484,7 +484,7 @@ async def test_mixed_answers_to_retries(dut):
         f"{text}: RNR NACK, CIE NACK, two ACKs with one receipt, RNR NACK")
     _, taken = taken_at(rx, first)
 
-    # Only the new retries and the resync hold descriptors
+    # Count the held descriptors
     psn_a, psn_b, psn_c, psn_d = (r.header.psn for r in retries)
     await wait_until(env, lambda: copy_of(env, conn, psn_a, 2) and copy_of(env, conn, psn_d, 2),
                      4000, f"{text}: retries of attempt 2", step=5)
@@ -496,7 +496,7 @@ async def test_mixed_answers_to_retries(dut):
     env.model.check(resyncs, f"{text}: no resync for PSN {psn_b}")
     await check_level(env, CFG.pool - 3, f"{text}, two retries of attempt 2 and a resync out")
 
-    # Free the new retries with their receipts and stay silent
+    # Free the new retries, then stay silent
     await deliver(env, rx, [ack(peer, end, base, packet.header.t1, receipt=(packet.header.psn, 2))
                             for packet in again], f"{text}: ACKs with the receipts of attempt 2")
     await wait_cycles(env, 400)
@@ -513,7 +513,7 @@ async def test_mixed_answers_to_retries(dut):
     env.model.check(txn_b.completion is None, f"{text}: CIE push completed before the push ahead")
     env.model.assert_clean()
 
-    # Acknowledge every PSN, the CIE push's closed by its resync
+    # Acknowledge every PSN
     txns = [succeeds(env, peer, firsts[index]) for index in (0, 2, 3)]
     resyncs = sent(env, conn, lay.PT_RESYNC, psn_b)
     await deliver(env, rx, [ack(peer, end, end, resyncs[-1][0].header.t1)], f"{text}: ACK of all")
@@ -544,7 +544,7 @@ async def test_rnr_nacks_of_first_copies(dut):
     await wait_cycles(env, 100)
     await check_level(env, CFG.pool - 4, f"{text}, four retries out")
 
-    # Receipts of the retries, still with no base moved
+    # Send receipts with no base moved
     base = firsts[0].header.psn
     _, receipts = await deliver(env, rx, [
         ack(peer, base, base, retry.header.t1, receipt=(retry.header.psn, 1))
@@ -608,7 +608,7 @@ async def test_receipts_across_a_long_list(dut):
     unreported = len(pushes) - len(answered)
     await check_level(env, CFG.pool - unreported - 3, f"{text}, three retries out")
 
-    # Receipts in another order than the send order
+    # Send receipts out of order
     order = [retries[2], retries[0], retries[1]]
     _, taken = await deliver(env, rx, [
         ack(peer, base, base, retry.header.t1, rcv_bitmap=bitmap, receipt=(retry.header.psn, 1))
@@ -617,7 +617,7 @@ async def test_receipts_across_a_long_list(dut):
     await wait_cycles(env, 2000)
     await check_level(env, CFG.pool - unreported, f"{text}, 2,000 cycles after the receipts")
 
-    # Report the other pushes, then wait past the retransmit timeout
+    # Report the other pushes
     for packet in pushes:
         if packet not in answered:
             delivered(env, peer, packet)
@@ -669,7 +669,7 @@ async def test_teardown_behind_receipts(dut):
         await wait_cycles(env, 1000)
         await check_level(env, CFG.pool, f"{text}, connection IDLE")
 
-        # Set the connection up again and acknowledge two pushes
+        # Set the connection up again
         peer = await connect(env, conn)
         again = [p for p, _ in await push(env, peer, 2)]
         for packet in again:
@@ -703,7 +703,7 @@ async def test_receipt_of_older_attempt(dut):
     await wait_cycles(env, 100)
     await check_level(env, CFG.pool - 1, "retry of attempt 2 in flight, attempt 1 NACKed")
 
-    # Stale receipt of attempt 1, behind a repeat of its NACK
+    # Repeat the NACK and receipt of attempt 1
     await deliver(env, rx, [nack(peer, lay.NK_RNR, retry_a, 1, delay=1),
                             ack(peer, end, psn, retry_a2.header.t1, receipt=(psn, 1))],
                   f"RNR NACK of attempt 1 again, then an ACK with the receipt of PSN {psn} "
@@ -711,7 +711,7 @@ async def test_receipt_of_older_attempt(dut):
     await wait_cycles(env, 400)
     await check_level(env, CFG.pool - 1, "after the receipt of attempt 1")
 
-    # The retry is resent at its retransmit timeout
+    # Wait for the timeout resend
     limit_ns = 3 * RTO_NS
     start_cycle = env.loop.cycle
     while (len([p for p, _ in sent(env, conn, lay.PT_PUSH, psn) if p.header.attempt == 2]) < 2
@@ -732,7 +732,7 @@ async def test_receipt_of_older_attempt(dut):
         env.model.check(RTO_NS <= gap <= RTO_NS + TIMER_SLACK_NS, f"retry of attempt 2 resent "
                         f"{gap} ns after it left, expected at its timeout of {RTO_NS} ns")
 
-    # Receipt of attempt 2
+    # Send the receipt of attempt 2
     _, taken = await deliver(env, rx, [ack(peer, end, psn, resend.header.t1, receipt=(psn, 2))],
                              f"ACK with the receipt of PSN {psn} attempt 2")
     await wait_cycles(env, 1000)
@@ -779,7 +779,7 @@ async def test_receipt_beside_order_wait(dut):
         await wait_cycles(env, 400)
         await check_level(env, CFG.pool - len(refusals), f"{text}, refused retries held")
 
-        # Each refused copy comes back when its hold ends
+        # Wait for each hold to end
         limit_ns = RTO_NS + 4 * TIMER_SLACK_NS
         for retry, refusal in zip(retries[1:], refusals):
             psn = retry.header.psn
@@ -828,7 +828,7 @@ async def test_receipt_behind_ack_base(dut):
     await wait_cycles(env, 400)
     await check_level(env, CFG.pool, "first push acknowledged, second reported")
 
-    # Take two descriptors, then repeat the receipt from a duplicate and an older ACK
+    # Repeat the receipt late
     later = [p for p, _ in await push(env, peer, 2)]
     await wait_cycles(env, 100)
     await check_level(env, CFG.pool - 2, "two later pushes in flight")
@@ -875,7 +875,7 @@ async def test_receipts_across_psn_wrap(dut):
         check_not_resent(env, conn, retry.header.psn, taken, (0, 1), text)
     await acknowledge_all(env, rx, peer, firsts, retries[-1].header.t1, text)
 
-    # A late receipt while two later pushes hold descriptors
+    # Repeat a receipt late
     later = [p for p, _ in await push(env, peer, 2)]
     await wait_cycles(env, 100)
     await check_level(env, CFG.pool - 2, f"{text}, two later pushes out")
