@@ -918,12 +918,7 @@ async def test_resync_behind_head(dut):
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues of the design, each with what it shows
-KNOWN_ISSUES = {
-    "test_report_echoing_older_push": "pushes reported received behind an unreported push sent "
-        "after the echoed T1 keep their descriptors (DESC_LEVEL 1,005 against 1,012)",
-    "test_pull_data_report_echoing_older": "pull data reported received behind unreported pull "
-        "data sent after the echoed T1 keeps its descriptor and TTT entry (1,017 against 1,020)",
-}
+KNOWN_ISSUES = {}
 
 
 def known(name):
