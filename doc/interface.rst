@@ -957,12 +957,12 @@ At the sender, an ACK updates the peer's three windows. For each window, a
 later base replaces the stored base and bitmap, an equal base ORs the
 bitmaps, and an earlier base leaves the stored state alone. A packet
 descriptor is then freed when the peer reports its PSN received. The first
-copy of a push is also freed when a NACK or the retry receipt names its PSN,
-because either shows that the copy arrived. For an RNR retry or a resync of
+copy of a push is also freed when an RNR or CIE NACK or the retry receipt
+names its PSN, because either shows that the copy arrived. For an RNR retry or a resync of
 the data window, received is not enough, because the first copy already set
 the received bit. Such a descriptor is freed when the peer reports the PSN
-acknowledged, or when a NACK or the retry receipt names its PSN with the same
-or a later attempt. A later attempt is sent only after this one was answered,
+acknowledged, or when an RNR or CIE NACK or the retry receipt names its PSN
+with the same or a later attempt. A later attempt is sent only after this one was answered,
 so a receipt that has moved on to the next attempt still frees the earlier
 copy. A CIE NACK, or an RNR NACK of attempt 7, ends every copy of its push:
 none is resent, and their descriptors are freed. Every receipt frees the copy
