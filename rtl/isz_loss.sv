@@ -432,7 +432,7 @@ module isz_loss #(
   pidx_t                            scan_ttt_idx;
 
   // Newest PSN the peer reports received in each window, and one past it. Two stages, because
-  // the scan reads no descriptor before the fourth cycle of its walk.
+  // the tail is read no earlier than the fourth cycle of a walk.
   localparam int DATA_HIGH_W = $clog2(DATA_WIN);
   localparam int REQ_HIGH_W = $clog2(REQ_WIN);
 
@@ -470,11 +470,6 @@ module isz_loss #(
     return req_window ? psn_lt(psn, req_top) : psn_lt(psn, data_top);
   endfunction
 
-  // Or holes in the other window, which may lie behind the descriptor
-  function automatic logic reported_beyond(psn_t psn, logic req_window);
-    return later_reported(psn, req_window) || (req_window ? data_any : req_any);
-  endfunction
-
   // A tail is not the newest packet in flight once the scan has freed a newer one. That shows
   // as a send no later than the newest echo, or as a later PSN reported for a first copy,
   // because first copies leave in PSN order. RACK covers such a tail, so it takes no probe.
@@ -510,13 +505,11 @@ module isz_loss #(
   assign retx_free = retx_go && retx_received;
   assign retx_done = retx_last || retx_count == 4'(MAX_STEPS);
 
-  // Step past a kept head only while it left no later than the newest echo, or the peer reports a
-  // later PSN, because nothing else behind it can have been reported. The PSN test covers an ACK
-  // whose echo is older than its reports, after a lost ACK. A held copy carries its hold end. A
-  // NACK's receipt moves no echo, so a walk that carries a receipt steps past every kept one.
+  // Step past a kept head only while it left no later than the newest echo, because nothing sent
+  // after that can have been reported. A held copy carries its hold end. A NACK's receipt moves
+  // no echo, so a walk that carries a receipt steps past every kept one.
   assign scan_start = stopped && cur_idx != work.snd.send_order.tail &&
       steps != 4'(MAX_STEPS) && (cur.dyn.order_hold || evt.note.receipt.valid ||
-      reported_beyond(cur.st.psn, cur.st.req_window) ||
       (sampled && t1_before_eq(cur.dyn.send_t1, work.snd.rack_t1)));
   assign scan_go = state == S_SCAN && scan_step == R_DECIDE && ops_done &&
       (!scan_received || free_room);
@@ -945,9 +938,11 @@ module isz_loss #(
                   steps       <= steps + 1'b1;
                   scan_done   <= scan_end;
                   scan_anchor <= 1'b0;
-                  // Go on in a resumed walk only past the point this one started from
+                  // Go on only after a walk that freed or moved a descriptor, or that carries a
+                  // receipt, so that a run of packets still in flight is not read again and again
                   if (steps == 4'(MAX_STEPS - 1) && !scan_last && (scan_received || scan_onward) &&
-                      (progress || moved || scan_freed || scan_received || !scan_anchor)) begin
+                      (progress || moved || scan_freed || scan_received ||
+                       evt.note.receipt.valid)) begin
                     more     <= 1'b1;
                     scan_cut <= 1'b1;
                   end
@@ -1096,7 +1091,6 @@ module isz_loss #(
           scan_received <= !scan_anchor && judge_received;
           scan_onward   <= scan_anchor || desc_rsp_rdata.dyn.order_hold ||
               evt.note.receipt.valid ||
-              reported_beyond(desc_rsp_rdata.st.psn, desc_rsp_rdata.st.req_window) ||
               (sampled && t1_before_eq(desc_rsp_rdata.dyn.send_t1, work.snd.rack_t1));
           scan_pull     <= desc_rsp_rdata.st.ptype == PT_PULL_DATA &&
               32'(desc_rsp_rdata.st.ttt_idx) < POOL_DEPTH;
@@ -1270,7 +1264,9 @@ module isz_loss #(
   assign requeue_push    = rel_valid && active && more;
   assign requeue_in.conn = evt.conn;
   assign requeue_in.fire = 1'b0;
-  assign requeue_in.resume = scan_cut || (evt.resume && !scan_ran);
+  // Resume from the cursor only for a receipt, whose retry may lie past any number of kept
+  // descriptors. Resumed walks in every ACK's follow-up slowed a full-window sender.
+  assign requeue_in.resume = (scan_cut && evt.note.receipt.valid) || (evt.resume && !scan_ran);
   // Keep the walk's receipt, whose retry may lie in the part left to walk
   always_comb begin
     requeue_in.note         = '0;

@@ -480,8 +480,7 @@ async def loss_tail_probe(dut):
     arm = tb.out["arm"][-1]
     assert arm["cancel"] == 0 and abs(arm["deadline"] - deadline_of(sample_end + pto)) < 50
 
-    cocotb.log.info("a tail the peer reports received is freed behind the head, and the packet "
-                    "left as the tail is not probed")
+    cocotb.log.info("a tail the peer reports received is not probed")
     tb.set_ctx(1, peer=dict(rcv_bitmap=0b100))
     tb.follow_up(1)
     await tb.settle()
@@ -494,7 +493,6 @@ async def loss_tail_probe(dut):
     tb.fire(1)
     await tb.settle()
     assert tb.get_ctx(1)["snd"]["probe_pending"] == 0 and len(tb.out["wake"]) == wakes
-    assert tb.desc_freed == [idxs[2]]
     tb.set_ctx(1, peer=dict(rcv_bitmap=0))
 
     cocotb.log.info("an ACK that empties the list drops a pending probe")
@@ -503,7 +501,7 @@ async def loss_tail_probe(dut):
     await tb.settle()
     ctx = tb.get_ctx(1)
     assert ctx["snd"]["send_order"]["valid"] == 0 and ctx["snd"]["probe_pending"] == 0
-    assert tb.desc_freed == [idxs[2], idxs[0], idxs[1]]
+    assert tb.desc_freed == idxs
 
 
 @cocotb.test()
@@ -791,22 +789,23 @@ async def loss_free_behind_kept_head(dut):
     assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[0], idxs[2]]
     assert ctx["snd"]["send_order"]["tail"] == idxs[2]
 
-    cocotb.log.info("a report past the echo frees behind packets sent after the echo")
+    cocotb.log.info("nothing sent after the newest reported packet is read")
     tb.desc_freed.clear()
+    reads = len(tb.desc.writes)
     active(tb, 3, srtt=1000, rack_t1=t1 - 10, rack_rtt=100)
     idxs = tb.send_list(3, [dict(st=dict(conn=3, psn=20 + p), dyn=dict(send_t1=t1 + p))
                             for p in range(3)], first=12)
     tb.set_ctx(3, peer=dict(rcv_base=20, ack_base=20, rcv_bitmap=0b100))
     tb.follow_up(3)
     await tb.settle()
-    assert tb.desc_freed == [idxs[2]]
-    assert list_order(tb, tb.get_ctx(3)["snd"]["send_order"]) == idxs[:2]
+    assert tb.desc_freed == [] and len(tb.desc.writes) == reads
+    assert list_order(tb, tb.get_ctx(3)["snd"]["send_order"]) == idxs
 
 
 @cocotb.test()
 async def loss_free_behind_request(dut):
     """Ten pushes reported received by the base behind an unreported pull request are freed over
-    two walks, and a walk that runs out of steps behind held copies is resumed where it stopped."""
+    two walks, and the walk ends once nothing more can be freed."""
     tb = LossHarness(dut, seed=15, conns=8, backpressure=0.2)
     await tb.start()
     t1 = tb.now() & 0xFFFFFFFF
@@ -823,7 +822,7 @@ async def loss_free_behind_request(dut):
     assert ctx["snd"]["send_order"] == dict(head=idxs[0], tail=idxs[0], valid=1)
     assert len(tb.cw_calls) == 2
 
-    cocotb.log.info("behind eight held copies, a resumed walk frees the received one")
+    cocotb.log.info("eight held copies leave a walk without a free, and it is not re-queued")
     tb.desc_freed.clear()
     calls = len(tb.cw_calls)
     active(tb, 2, srtt=1000, rack_t1=t1 + 20, rack_rtt=100)
@@ -834,10 +833,8 @@ async def loss_free_behind_request(dut):
     tb.set_ctx(2, peer=dict(rcv_base=0, ack_base=0, rcv_bitmap=1 << 8))
     tb.follow_up(2)
     await tb.settle()
-    assert tb.desc_freed == [idxs[8]] and len(tb.cw_calls) == calls + 2
-    ctx = tb.get_ctx(2)
-    assert list_order(tb, ctx["snd"]["send_order"]) == idxs[:8]
-    assert ctx["snd"]["scan_valid"] == 0
+    assert tb.desc_freed == [] and len(tb.cw_calls) == calls + 1
+    assert list_order(tb, tb.get_ctx(2)["snd"]["send_order"]) == idxs
 
 
 @cocotb.test()
@@ -1035,8 +1032,8 @@ async def loss_resend_arms_while_trailing(dut):
 
 @cocotb.test()
 async def loss_scan_resume(dut):
-    """Received pull data behind a kept head frees its TTT entry, a long run of held copies is
-    crossed by resumed walks, and the cursor is dropped when the head walk pops it."""
+    """Received pull data behind a kept head frees its TTT entry, a walk with a receipt crosses a
+    long run of held copies by resuming, and the cursor is dropped when the head walk pops it."""
     tb = LossHarness(dut, seed=17, conns=8, backpressure=0.2)
     await tb.start()
     t1 = tb.now() & 0xFFFFFFFF
@@ -1064,23 +1061,22 @@ async def loss_scan_resume(dut):
     assert tb.ttt.get(4)["list_next"] == 6
     assert ctx["snd"]["send_order"] == dict(head=idxs[0], tail=idxs[0], valid=1)
 
-    cocotb.log.info("twenty held copies with every third one reported received")
+    cocotb.log.info("a receipt frees its retry behind twenty held copies over resumed walks")
     tb.desc_freed.clear()
     calls = len(tb.cw_calls)
     t1 = tb.now() & 0xFFFFFFFF
     active(tb, 2, srtt=1000, rack_t1=t1 + 30, rack_rtt=100)
-    idxs = tb.send_list(2, [dict(st=dict(conn=2, psn=p), dyn=dict(send_t1=t1 + p))
-                            for p in range(21)], first=8)
-    received = [p for p in range(21) if p % 3 == 2]
-    tb.set_ctx(2, peer=dict(rcv_base=0, ack_base=0, rcv_bitmap=sum(1 << p for p in received)))
-    tb.follow_up(2)
+    descs = [dict(st=dict(conn=2, psn=p), dyn=dict(send_t1=t1 + p)) for p in range(20)]
+    descs.append(dict(st=dict(conn=2, psn=30), dyn=dict(send_t1=t1 + 40, retry=1, attempt=1)))
+    idxs = tb.send_list(2, descs, first=8)
+    tb.set_ctx(2, peer=dict(rcv_base=0, ack_base=0))
+    tb.follow_up(2, receipt=dict(valid=1, psn=30, attempt=1))
     await tb.settle()
     ctx = tb.get_ctx(2)
     cocotb.log.info("freed %s over %d walks, send order %s", tb.desc_freed,
                     len(tb.cw_calls) - calls, ctx["snd"]["send_order"])
-    assert tb.desc_freed == [idxs[p] for p in received]
-    assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[p] for p in range(21)
-                                                        if p not in received]
+    assert tb.desc_freed == [idxs[20]]
+    assert list_order(tb, ctx["snd"]["send_order"]) == idxs[:20]
     assert ctx["snd"]["scan_valid"] == 0
 
     cocotb.log.info("a popped cursor is dropped, and a new event scans from the head")
@@ -1163,46 +1159,6 @@ async def loss_no_probe_after_tail_freed(dut):
                     tb.out["wake"][wakes:])
     assert ctx["snd"]["probe_pending"] == 0 and tb.out["wake"][wakes:] == []
     assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[0]]
-
-
-@cocotb.test()
-async def loss_scan_past_older_echo(dut):
-    """After a lost ACK, a report whose echo is older than the packets it reports still frees
-    them behind kept packets sent after the echo, in both windows."""
-    tb = LossHarness(dut, seed=23, conns=8)
-    await tb.start()
-    t1 = tb.now() & 0xFFFFFFFF
-    active(tb, 1, srtt=1000, rack_t1=t1, rack_rtt=100)
-    idxs = tb.send_list(1, [
-        dict(st=dict(psn=10), dyn=dict(send_t1=t1)),
-        dict(st=dict(psn=11), dyn=dict(send_t1=t1 + 1)),
-        dict(st=dict(psn=12), dyn=dict(send_t1=t1 + 2)),
-        dict(st=dict(psn=3, ptype=E["PT_PULL_REQ"], req_window=1), dyn=dict(send_t1=t1 + 3)),
-        dict(st=dict(psn=13), dyn=dict(send_t1=t1 + 4)),
-        dict(st=dict(psn=14), dyn=dict(send_t1=t1 + 5)),
-        dict(st=dict(psn=15), dyn=dict(send_t1=t1 + 6)),
-    ])
-    tb.set_ctx(1, peer=dict(rcv_base=11, ack_base=11, rcv_bitmap=0b1010, req_base=3))
-    tb.follow_up(1)
-    await tb.settle()
-    ctx = tb.get_ctx(1)
-    cocotb.log.info("freed %s, send order %s", tb.desc_freed,
-                    list_order(tb, ctx["snd"]["send_order"]))
-    assert tb.desc_freed == [idxs[0], idxs[2], idxs[5]]
-    assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[1], idxs[3], idxs[4], idxs[6]]
-
-    cocotb.log.info("a report of nothing past the kept head reads nothing behind it")
-    tb.desc_freed.clear()
-    reads = len(tb.desc.writes)
-    t1 = tb.now() & 0xFFFFFFFF
-    active(tb, 2, srtt=1000, rack_t1=t1 - 10, rack_rtt=100)
-    idxs = tb.send_list(2, [dict(st=dict(conn=2, psn=20 + p), dyn=dict(send_t1=t1 + p))
-                            for p in range(4)], first=8)
-    tb.set_ctx(2, peer=dict(rcv_base=20, ack_base=20, rcv_bitmap=0))
-    tb.follow_up(2)
-    await tb.settle()
-    assert tb.desc_freed == [] and len(tb.desc.writes) == reads
-
 
 def test_loss():
     sources = runner.read_filelist("isz_loss.f") + [str(HERE / "tb_loss.sv")]
