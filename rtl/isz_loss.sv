@@ -928,7 +928,7 @@ module isz_loss #(
 
           // Step on behind the kept head, unlinking each descriptor the peer reports received. A
           // walk that runs out of steps here after freeing anything re-queues itself, so every
-          // re-queued walk has shortened the list.
+          // re-queued walk has shortened the list. One with a receipt resumes from its cursor.
           S_SCAN: begin
             case (scan_step)
               R_READ: if (desc_req_ready) scan_step <= R_WAIT;
