@@ -569,6 +569,22 @@ async def test_back_to_back_reports(dut):
     await end_checks(env)
 
 
+async def report_after_new_setup(env, rx, conn):
+    """Set the connection up again, report 8 of 12 pushes behind four unreported ones, then
+    acknowledge every push and run the end checks."""
+    peer = await connect(env, conn)
+    pushes = await push(env, peer, 12)
+    base = pushes[0][0].header.psn
+    for packet, _ in pushes[4:]:
+        delivered(env, peer, packet)
+    await deliver(env, rx, [ack(peer, base, base, pushes[-1][0].header.t1,
+                                rcv_bitmap=bits(range(4, 12)))],
+                  "EACK with bits 4 to 11 after the new set-up")
+    await check_free(env, CFG.pool - 4, "four unreported after the new set-up")
+    await acknowledge_pushes(env, rx, peer, pushes, "after the new set-up")
+    await end_checks(env)
+
+
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def test_teardown_behind_head(dut):
     """A teardown right after an EACK that reports pushes behind unreported ones frees every
@@ -596,17 +612,7 @@ async def test_teardown_behind_head(dut):
     await check_free(env, CFG.pool, "after the teardown")
 
     # Set the connection up again and report behind four unreported pushes
-    peer = await connect(env, conn)
-    pushes = await push(env, peer, 12)
-    base = pushes[0][0].header.psn
-    for packet, _ in pushes[4:]:
-        delivered(env, peer, packet)
-    await deliver(env, rx, [ack(peer, base, base, pushes[-1][0].header.t1,
-                                rcv_bitmap=bits(range(4, 12)))],
-                  "EACK with bits 4 to 11 after the new set-up")
-    await check_free(env, CFG.pool - 4, "four unreported after the new set-up")
-    await acknowledge_pushes(env, rx, peer, pushes, "after the new set-up")
-    await end_checks(env)
+    await report_after_new_setup(env, rx, conn)
 
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")
@@ -687,17 +693,7 @@ async def test_reclaim_behind_head(dut):
     env.model.tear_down("u", conn)
     env.model.tear_down("peer", peer.peer_id)
     await set_params(env, reclaim_timeout=10_000_000)
-    peer = await connect(env, conn)
-    pushes = await push(env, peer, 12)
-    base = pushes[0][0].header.psn
-    for packet, _ in pushes[4:]:
-        delivered(env, peer, packet)
-    await deliver(env, rx, [ack(peer, base, base, pushes[-1][0].header.t1,
-                                rcv_bitmap=bits(range(4, 12)))],
-                  "EACK with bits 4 to 11 after the new set-up")
-    await check_free(env, CFG.pool - 4, "four unreported after the new set-up")
-    await acknowledge_pushes(env, rx, peer, pushes, "after the new set-up")
-    await end_checks(env)
+    await report_after_new_setup(env, rx, conn)
 
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")
