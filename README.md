@@ -109,7 +109,7 @@ configuration struct.
 | Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port, a passing port and views, 3 acquires per run | no error, bounded grant | 1,566,330 states, 20 s on a loaded machine, every grant within 15 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs | `make formal` |
 | Mutant rows of every unit | every row killed or proved equivalent, at most two waived | 28 killed (M33 among them, drawn in place of M05, whose line is gone), 1 equivalent (M10, eqy), 1 waived (M31) | `make mutants` |
-| Line and branch coverage of the RTL, from the coverage builds of the CI test run | 90 % each, and the test plan's cover points | 97.8 % of lines, 97.9 % of branches, 32 of the 33 cover points of `doc/test_plan.rst` hit (the other a listed known issue); the receive and ACK decision packages are not measured | `make test coverage TEST_COVERAGE=1` |
+| Line and branch coverage of the RTL, from the coverage builds of the CI test run | 90 % each, and the test plan's cover points | 97.8 % of lines, 98.0 % of branches, 32 of the 33 cover points of `doc/test_plan.rst` hit (the other a listed known issue); the receive and ACK decision packages are not measured | `make test coverage TEST_COVERAGE=1` |
 
 What each model leaves out is listed in `doc/models.rst`. The protocol model
 has one initiator and one target on one connection, a fault budget of two
