@@ -266,6 +266,19 @@ async def test_reported_behind_order_wait(dut):
 # Target side
 
 
+async def pull_data_out(env, rx, peer, conn, count, tag_base):
+    """Deliver count pull requests of 512 bytes from the peer and wait for their pull data,
+    returning the pulls and the pull data sent."""
+    pulls = [peer.request(lay.OP_PULL, 512, env.rng.getrandbits(48), psn, tag_base + psn)
+             for psn in range(count)]
+    await deliver(env, rx, [peer.header(lay.PT_PULL_REQ, psn=t.psn, rsn=t.rsn, itt_idx=t.itt_idx,
+                                        length=t.length, handle=t.handle, req_window=1)
+                            for t in pulls], f"{count} pull requests")
+    await wait_until(env, lambda: len(sent(env, conn, lay.PT_PULL_DATA)) == count, 20_000,
+                     f"{count} pull data", step=5)
+    return pulls, sent(env, conn, lay.PT_PULL_DATA)
+
+
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def test_pull_data_reported_behind_head(dut):
     """Pull data reported received behind unreported pull data gives back its descriptor and
@@ -274,14 +287,7 @@ async def test_pull_data_reported_behind_head(dut):
     conn = 64
     peer = await connect(env, conn)
     count = 6
-    pulls = [peer.request(lay.OP_PULL, 512, env.rng.getrandbits(48), psn, 40 + psn)
-             for psn in range(count)]
-    await deliver(env, rx, [peer.header(lay.PT_PULL_REQ, psn=t.psn, rsn=t.rsn, itt_idx=t.itt_idx,
-                                        length=t.length, handle=t.handle, req_window=1)
-                            for t in pulls], f"{count} pull requests")
-    await wait_until(env, lambda: len(sent(env, conn, lay.PT_PULL_DATA)) == count, 20_000,
-                     f"{count} pull data", step=5)
-    data = sent(env, conn, lay.PT_PULL_DATA)
+    pulls, data = await pull_data_out(env, rx, peer, conn, count, 40)
     cocotb.log.info("pull data PSNs %s left at cycles %s", [p.header.psn for p, _ in data],
                     [cycle for _, cycle in data])
     await check_free(env, CFG.pool - count, "pull data unreported")
@@ -725,14 +731,7 @@ async def test_pull_data_report_echoing_older(dut):
     conn = 91
     peer = await connect(env, conn)
     count = 8
-    pulls = [peer.request(lay.OP_PULL, 512, env.rng.getrandbits(48), psn, 80 + psn)
-             for psn in range(count)]
-    await deliver(env, rx, [peer.header(lay.PT_PULL_REQ, psn=t.psn, rsn=t.rsn, itt_idx=t.itt_idx,
-                                        length=t.length, handle=t.handle, req_window=1)
-                            for t in pulls], f"{count} pull requests")
-    await wait_until(env, lambda: len(sent(env, conn, lay.PT_PULL_DATA)) == count, 20_000,
-                     f"{count} pull data", step=5)
-    data = sent(env, conn, lay.PT_PULL_DATA)
+    pulls, data = await pull_data_out(env, rx, peer, conn, count, 80)
     base = data[0][0].header.psn
     reported = bits([2, 4, 6, 7])
     await deliver(env, rx, [ack(peer, base, base, data[2][0].header.t1, rcv_bitmap=reported,
