@@ -618,7 +618,7 @@ unknown or whose beat count does not match its type.
      - [151:120]
      - 32
      - Send time, low 32 bits of ``now_ns`` when this copy was sent, or its
-       pacing time for a paced packet and for a packet that waited for one
+       pacing time for a packet that waited for its pacing time
    * - ``length``
      - [119:104]
      - 16
