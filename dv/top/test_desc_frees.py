@@ -910,6 +910,147 @@ async def test_resync_behind_head(dut):
     await end_checks(env)
 
 
+# Long runs ahead of a report, and reports after a lost ACK
+
+# Unreported and reported push counts of the run case, 8 to 24 and 1 to 8
+RUNS = ((8, 1), (13, 3), (8, 8), (18, 6), (24, 1), (24, 8))
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_run_ahead_of_report(dut):
+    """Behind a run of 8 to 24 unreported pushes, the 1 to 8 pushes an EACK reports received
+    give their descriptors back, the EACK echoing the newest of them."""
+    env, rx = await quiet_start(dut, 7119)
+    for index, (kept, reported) in enumerate(RUNS):
+        text = f"{reported} pushes reported behind {kept} unreported"
+        peer = await connect(env, 94 + index)
+        pushes = await push(env, peer, kept + reported)
+        base = pushes[0][0].header.psn
+        for packet, _ in pushes[kept:]:
+            delivered(env, peer, packet)
+        await deliver(env, rx, [ack(peer, base, base, pushes[-1][0].header.t1,
+                                    rcv_bitmap=bits(range(kept, kept + reported)))],
+                      f"EACK with rcv_base {base} and bits {kept} to {kept + reported - 1}")
+        await check_free(env, CFG.pool - kept, text)
+
+        # Acknowledge every push
+        await acknowledge_pushes(env, rx, peer, pushes, text)
+        check_sent_once(env, peer.conn, lay.PT_PUSH, [p.header.psn for p, _ in pushes], text)
+    await end_checks(env)
+
+
+async def acknowledge_all(env, rx, peer, pushes, requests, text):
+    """Report every push and pull request so far received and the pushes acknowledged."""
+    for packet, _ in pushes:
+        if not txn_of(env, peer, packet).deliveries:
+            delivered(env, peer, packet)
+        succeeds(env, peer, packet)
+    end = pushes[-1][0].header.psn + 1
+    req_end = requests[-1][0].header.psn + 1
+    await deliver(env, rx, [peer_ack(peer, end, end, pushes[-1][0].header.t1, req_base=req_end)],
+                  f"{text}: BACK with rcv_base and ack_base {end}, req_base {req_end}")
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_pull_requests_ahead(dut):
+    """With a full request window of pull requests sent ahead of a full data window of pushes,
+    a BACK that moves the received base by ten frees those ten pushes."""
+    env, rx = await quiet_start(dut, 7120)
+    conn = 100
+    peer = await connect(env, conn)
+    initiator = env.initiator("u")
+    pull_count, push_count = 40, 140
+    request_window, data_window = 32, 128
+
+    # Fill the request window, then the data window
+    for _ in range(pull_count):
+        initiator.add(conn, lay.OP_PULL, 512, env.rng.getrandbits(48))
+    await wait_until(env, lambda: len(sent(env, conn, lay.PT_PULL_REQ)) == request_window, 20_000,
+                     f"{request_window} pull requests", step=5)
+    for _ in range(push_count):
+        initiator.add(conn, lay.OP_PUSH, 256, env.rng.getrandbits(48))
+    await wait_until(env, lambda: len(sent(env, conn, lay.PT_PUSH)) == data_window, 40_000,
+                     f"{data_window} pushes", step=5)
+    await check_free(env, CFG.pool - request_window - data_window, "both windows full")
+    pushes = sent(env, conn, lay.PT_PUSH)
+    requests = sent(env, conn, lay.PT_PULL_REQ)
+    env.model.require(len(pushes) == data_window and len(requests) == request_window,
+                      f"{len(pushes)} pushes and {len(requests)} pull requests sent with both "
+                      f"windows full, expected {data_window} and {request_window}")
+    env.model.require(requests[-1][1] < pushes[0][1], f"the last pull request left at cycle "
+                      f"{requests[-1][1]}, after the first push at cycle {pushes[0][1]}")
+
+    # Report the first ten pushes received
+    base = pushes[0][0].header.psn
+    req_base = requests[0][0].header.psn
+    for packet, _ in pushes[:10]:
+        delivered(env, peer, packet)
+    await deliver(env, rx, [peer_ack(peer, base + 10, base, pushes[9][0].header.t1,
+                                     req_base=req_base)],
+                  f"BACK with rcv_base {base + 10}, ack_base {base}, req_base {req_base}, "
+                  "echoing push 9")
+    await check_free(env, CFG.pool - request_window - data_window + 10,
+                     "ten pushes reported behind a full request window")
+
+    # Acknowledge what has left, then the rest once it has left
+    await acknowledge_all(env, rx, peer, pushes, requests, "both windows")
+    await wait_until(env, lambda: len(sent(env, conn, lay.PT_PUSH)) == push_count
+                     and len(sent(env, conn, lay.PT_PULL_REQ)) == pull_count, 20_000,
+                     "the remaining pushes and pull requests", step=5)
+    pushes = sent(env, conn, lay.PT_PUSH)
+    requests = sent(env, conn, lay.PT_PULL_REQ)
+    await acknowledge_all(env, rx, peer, pushes, requests, "the remaining requests")
+    await check_free(env, CFG.pool, "every push and pull request reported")
+
+    # Answer the pulls in groups, then wait for the pushes behind them
+    txns = [txn_of(env, peer, packet) for packet, _ in pushes]
+    answers = [answer_pull(env, peer, request, 100 + index, peer.tx_data_psn + index)
+               for index, (request, _) in enumerate(requests)]
+    for first in range(0, pull_count, 8):
+        group = answers[first:first + 8]
+        await deliver(env, rx, [packet for _, packet in group],
+                      f"pull data of pulls {first} to {first + len(group) - 1}")
+        await wait_completed(env, [pull for pull, _ in group], f"pulls {first} and on")
+    await wait_completed(env, txns, "the pushes", limit_cycles=20_000)
+    check_sent_once(env, conn, lay.PT_PUSH, [p.header.psn for p, _ in pushes], "pushes")
+    check_sent_once(env, conn, lay.PT_PULL_REQ, [p.header.psn for p, _ in requests],
+                    "pull requests")
+    env.model.assert_clean()
+    await end_checks(env)
+
+
+async def report_after_lost_ack(env, rx, conn, count, received, echoed, text):
+    """Send count pushes and report those at the indices received in one EACK, whose rcv_base
+    follows from them and which echoes the T1 of the push at index echoed."""
+    peer = await connect(env, conn)
+    pushes = await push(env, peer, count)
+    base = pushes[0][0].header.psn
+    for index in received:
+        delivered(env, peer, pushes[index][0])
+    rcv_base, rcv_bitmap = base_and_bitmap(set(received))
+    await deliver(env, rx, [ack(peer, base + rcv_base, base, pushes[echoed][0].header.t1,
+                                rcv_bitmap=rcv_bitmap)],
+                  f"{text}: EACK with rcv_base {base + rcv_base}, bitmap {rcv_bitmap:#x}, "
+                  f"echoing push {echoed}")
+    await check_free(env, CFG.pool - count + len(received), text)
+    await acknowledge_pushes(env, rx, peer, pushes, text)
+    check_sent_once(env, conn, lay.PT_PUSH, [p.header.psn for p, _ in pushes], text)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_report_after_lost_ack(dut):
+    """After the ACK of a later push is lost, an EACK that echoes an earlier push frees every
+    push it reports received, also one sent after the echoed push."""
+    env, rx = await quiet_start(dut, 7121)
+
+    # Report B and D of pushes A to D, the ACK that echoed D lost
+    await report_after_lost_ack(env, rx, 101, 4, [1, 3], 1, "B and D of four reported")
+
+    # Report the first and fourth of six, the ACK that echoed the fourth lost
+    await report_after_lost_ack(env, rx, 102, 6, [0, 3], 0, "first and fourth of six reported")
+    await end_checks(env)
+
+
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues of the design, each with what it shows
@@ -930,6 +1071,13 @@ KNOWN_ISSUES = {
         "after the echoed T1 keep their descriptors (DESC_LEVEL 1,004 against 1,012)",
     "test_pull_data_report_echoing_older": "pull data reported received behind unreported pull "
         "data sent after the echoed T1 keeps its descriptor and TTT entry (1,017 against 1,020)",
+    "test_run_ahead_of_report": "pushes reported received behind 8 to 24 unreported ones keep "
+        "their descriptors (DESC_LEVEL 1,015 against 1,016 for 8 then 1, 1,008 against 1,011 for "
+        "13 then 3)",
+    "test_pull_requests_ahead": "ten pushes reported received behind a full request window of "
+        "unreported pull requests keep their descriptors (DESC_LEVEL 864 against 874)",
+    "test_report_after_lost_ack": "a push reported received behind an unreported push sent after "
+        "the echoed one keeps its descriptor (DESC_LEVEL 1,021 against 1,022 for four pushes)",
 }
 
 
@@ -956,6 +1104,9 @@ TESTS = [
     "test_retry_behind_head",
     "test_renacked_retry_behind_head",
     "test_resync_behind_head",
+    "test_run_ahead_of_report",
+    "test_pull_requests_ahead",
+    "test_report_after_lost_ack",
 ]
 
 
