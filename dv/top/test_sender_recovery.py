@@ -500,6 +500,121 @@ async def test_teardown_after_cie_nack(dut):
     await end_checks(env)
 
 
+# CIE NACK against a queued resend
+
+# Cycles after a NACK is taken in which a push header built before it may still leave
+BUILT_HEADER_CYCLES = 8
+
+# Request phase in cycles, 160 ns, so every push meets the 32 ns slots at the same point
+PHASE_CYCLES = 64
+
+# Offsets of the NACK before the resend, in cycles
+NACK_LEADS = range(49)
+
+
+async def phased_push(env, peer):
+    """One push of 11 bytes, requested on a cycle of fixed phase; returns its copy and cycle."""
+    await wait_cycles(env, -env.loop.cycle % PHASE_CYCLES)
+    ((first, cycle),) = await push(env, peer, 1, length=11)
+    return first, cycle
+
+
+async def resend_delay(env, rx, conn, rto):
+    """Cycles from a push to its resend by the retransmit timeout while the peer is silent."""
+    peer = await connect(env, conn)
+    first, cycle = await phased_push(env, peer)
+    psn = first.header.psn
+    limit_ns = 2 * rto
+    resend, gap = await wait_resend(env, conn, first, limit_ns)
+    check_timeout(env, resend, gap, rto, limit_ns, f"calibration push of PSN {psn}")
+    env.model.require(resend is not None, f"connection {conn}: no resend to time the NACKs by")
+    resend_cycle = sent(env, conn, lay.PT_PUSH, psn)[1][1]
+    delay = resend_cycle - cycle
+    cocotb.log.info("connection %d: push at cycle %d resent %d cycles later", conn, cycle, delay)
+
+    # Acknowledge it
+    delivered(env, peer, first)
+    txn = succeeds(env, peer, first)
+    await deliver(env, rx, [ack(peer, psn + 1, psn + 1, resend.header.t1)],
+                  f"ACK of PSN {psn}")
+    await wait_completed(env, [txn], f"calibration push on connection {conn}")
+    return delay
+
+
+async def nack_before_resend(env, rx, conn, lead, delay):
+    """Take a CIE NACK lead cycles before the push's resend is due; returns the cycles from the
+    NACK to each later copy of the push."""
+    text = f"connection {conn}, NACK {lead} cycles before the resend"
+    peer = await connect(env, conn)
+    first, cycle = await phased_push(env, peer)
+    psn, rsn = first.header.psn, first.header.rsn
+    txn = delivered(env, peer, first)
+    txn.expected = (lay.ST_CIE, 77, 11)
+
+    # Offer the NACK so that it is taken lead cycles before the resend
+    cie = nack(peer, lay.NK_CIE, first, 0, code=77)
+    env.feed.inject(cie, cycle=cycle + delay - lead)
+    await wait_until(env, lambda: any(p is cie for _, p, _, _ in rx.seen), delay + 400,
+                     f"{text}: the block taking the NACK", step=1)
+    (taken,) = [c for _, p, _, c in rx.seen if p is cie]
+    env.model.check(taken == cycle + delay - lead, f"{text}: NACK taken at cycle {taken}, "
+                    f"{cycle + delay - taken} cycles before the resend, offered for {lead}")
+
+    # Wait for the completion and the resync
+    while env.loop.cycle - taken < PROMPT_CYCLES and not (
+            txn.completion is not None and sent(env, conn, lay.PT_RESYNC, psn)):
+        await wait_cycles(env, 1)
+    await wait_cycles(env, 100)
+    check_prompt_completion(env, txn, taken, lay.ST_CIE, 77, text)
+    resyncs = sent(env, conn, lay.PT_RESYNC, psn)
+    env.model.check(resyncs and resyncs[0][1] > taken, f"{text}: resyncs at cycles "
+                    f"{[c for _, c in resyncs]}, expected one within {PROMPT_CYCLES} cycles after "
+                    f"the NACK at cycle {taken}")
+
+    # Close the PSN
+    echo_t1 = resyncs[-1][0].header.t1 if resyncs else first.header.t1
+    _, closed = await deliver(env, rx, [ack(peer, psn + 1, psn + 1, echo_t1)],
+                              f"{text}: ACK of PSN {psn}")
+    await wait_cycles(env, 300)
+    late = sent(env, conn, lay.PT_RESYNC, psn, after=closed + FREE_MARGIN)
+    env.model.check(not late, f"{text}: resync sent at cycles {[c for _, c in late]} after the "
+                    f"ACK at cycle {closed}")
+    copies = [c - taken for _, c in sent(env, conn, lay.PT_PUSH, psn, after=cycle)]
+    late = [offset for offset in copies if offset > BUILT_HEADER_CYCLES]
+    env.model.check(not late, f"{text}: push copies {late} cycles after the NACK was taken, "
+                    f"expected none after {BUILT_HEADER_CYCLES}")
+    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, psn, rsn)], text)
+    level = await free_descriptors(env)
+    env.model.check(level == CFG.pool, f"{text}: DESC_LEVEL {level} after the ACK, expected "
+                    f"{CFG.pool}")
+    return copies
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nack_before_resend(dut):
+    """A CIE NACK taken 0 to 48 cycles before the retransmit timeout would resend its push
+    ends the push at once: no copy leaves after it beyond a header already built, the push
+    completes once with CIE and its code, and the resync follows."""
+    env, rx = await start(dut, 6109)
+    rto = 3000
+    await set_params(env, rto_min=rto, probe_min=PARAM_MAX, lost_nack_timeout=PARAM_MAX,
+                     reorder_window=PARAM_MAX)
+
+    # Time the resend on two connections
+    delays = [await resend_delay(env, rx, conn, rto) for conn in (150, 151)]
+    delay = delays[0]
+    env.model.require(len(set(delays)) == 1, f"resend delays {delays} cycles differ at one phase, "
+                      "so the NACK cannot be timed to the cycle")
+
+    # Take the NACK earlier on each new connection
+    copies = {}
+    for lead in NACK_LEADS:
+        copies[lead] = await nack_before_resend(env, rx, 160 + lead, lead, delay)
+    cocotb.log.info("push copies after the NACK, in cycles from it, by lead: %s",
+                    {lead: offsets for lead, offsets in copies.items() if offsets})
+    await end_checks(env)
+
+
 # Retransmit timer
 
 
@@ -992,7 +1107,10 @@ async def test_nack_rate_before_first_ack(dut):
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues: these fail on the design as it stands
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_cie_nack_before_resend": "a CIE NACK taken 9 to 34 cycles before the timeout resend "
+        "still lets the push copy leave, 9 to 39 cycles after the NACK (26 of 49 leads)",
+}
 
 
 def known(name):
@@ -1008,6 +1126,7 @@ TESTS = [
     "test_rnr_nack_of_attempt_7",
     "test_cie_nack_behind_open_push",
     "test_teardown_after_cie_nack",
+    "test_cie_nack_before_resend",
     "test_probe_after_send",
     "test_timeout_behind_reorder_window",
     "test_timeout_behind_lost_nack_time",
