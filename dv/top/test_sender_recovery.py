@@ -580,6 +580,8 @@ async def nack_before_resend(env, rx, conn, lead, delay):
     env.model.check(not late, f"{text}: resync sent at cycles {[c for _, c in late]} after the "
                     f"ACK at cycle {closed}")
     copies = [c - taken for _, c in sent(env, conn, lay.PT_PUSH, psn, after=cycle)]
+    cocotb.log.info("%s: push copies %s and resyncs %s cycles after the NACK", text, copies,
+                    [c - taken for _, c in resyncs])
     late = [offset for offset in copies if offset > BUILT_HEADER_CYCLES]
     env.model.check(not late, f"{text}: push copies {late} cycles after the NACK was taken, "
                     f"expected none after {BUILT_HEADER_CYCLES}")
