@@ -430,10 +430,23 @@ Transmit event (``isz_tx_sched``)
    DYN group is written, with the new T1 and one more resend in its
    retransmit count, so the list stays in send order. The event clears
    ``probe_pending`` and sends nothing when the tail is held by an
-   order-wait NACK or has reached ``retx_limit``. Outcomes are sent
-   (re-queue, or to the calendar when paced), nothing to send (drop),
-   window or cwnd blocked (set ``tx_blocked`` and drop) and pool blocked
-   (pool-wait list of the class).
+   order-wait NACK, has reached ``retx_limit`` or is kept back as below.
+   Outcomes are sent (re-queue, or to the calendar when paced), nothing to
+   send (drop), window or cwnd blocked (set ``tx_blocked`` and drop) and
+   pool blocked (pool-wait list of the class).
+
+   A push copy whose ITT entry is the head or the tail of ``rnr_q`` is kept
+   back, because the RNR or CIE NACK that queued the entry has answered the
+   latest attempt of the push, and a CIE NACK or an RNR NACK of attempt 7
+   has ended it. The build stage compares the copy's ``itt_idx`` with both
+   ends of the queue, so it needs no pool read. A kept-back head of the
+   retransmit list moves to the send-order list as a resend would, with a
+   new T1 and the same timer arm, but its header is not built and no
+   counter counts it. The event is re-queued, so the next event takes the
+   next entry, and the walk of the NACK frees the descriptor. A resync and
+   a pull request are never kept back. A copy whose entry lies between the
+   two ends is still resent, which needs three pushes of the connection on
+   ``rnr_q`` at once.
 
    A data event with something to send waits in the calendar while the
    connection's pacing time is more than 64 ns ahead, whether or not its

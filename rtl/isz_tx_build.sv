@@ -361,9 +361,18 @@ module isz_tx_build #(
 
   // Give a retransmission its new send time
   desc_t moved;
+  logic  answered;
+  logic  retx_kept;
   logic  probe_send;
 
-  assign probe_send = !build_desc.dyn.order_hold && build_desc.dyn.retx_count < params.retx_limit;
+  // Keep back a push copy whose push waits on rnr_q, because a NACK has answered its latest
+  // attempt. Only the head and tail of the queue are compared, which covers the latest NACK.
+  assign answered = build_desc.st.ptype == PT_PUSH && !build_desc.dyn.resync &&
+      ctx.txn.rnr_q.valid && (build_desc.st.itt_idx == ctx.txn.rnr_q.head ||
+                              build_desc.st.itt_idx == ctx.txn.rnr_q.tail);
+  assign retx_kept = plan.data_path == DATA_RETX && answered;
+  assign probe_send = !build_desc.dyn.order_hold && build_desc.dyn.retx_count < params.retx_limit &&
+      !answered;
 
   always_comb begin
     moved                 = build_desc;
@@ -461,20 +470,24 @@ module isz_tx_build #(
                                                     ACK_NACK_CURSOR, ACK_NACK_HEAD};
     end else begin
       case (plan.data_path)
+        // Move a copy kept back to the send order unsent, where the walk of its NACK frees it
         DATA_RETX: begin
-          d.send                 = 1'b1;
-          d.entry_write          = 1'b1;
-          d.entry_idx            = ctx.snd.retx.head;
-          d.entry_mask           = DESC_MOVE;
-          d.entry                = moved;
-          d.snd.retx             = list_pop(ctx.snd.retx, build_desc.next);
-          d.beat0                = beat_t'(data_header(moved, ctx.ctl.peer_conn, req.conn));
-          d.user                 = data_user(data_header(moved, ctx.ctl.peer_conn, req.conn));
-          d.cnt[CNT_RETRANSMIT]  = 1'b1;
-          d.cnt[CNT_RESYNC_SENT] = build_desc.dyn.resync;
+          d.send        = !answered;
+          d.entry_write = 1'b1;
+          d.entry_idx   = ctx.snd.retx.head;
+          d.entry_mask  = DESC_MOVE;
+          d.entry       = moved;
+          d.snd.retx    = list_pop(ctx.snd.retx, build_desc.next);
+          if (!answered) begin
+            d.beat0                = beat_t'(data_header(moved, ctx.ctl.peer_conn, req.conn));
+            d.user                 = data_user(data_header(moved, ctx.ctl.peer_conn, req.conn));
+            d.cnt[CNT_RETRANSMIT]  = 1'b1;
+            d.cnt[CNT_RESYNC_SENT] = build_desc.dyn.resync;
+          end
         end
         // Resend the send-order tail where it stands, so the list stays in send order. A held
-        // copy waits for its hold to end, and a copy at the limit is left to the timeout.
+        // copy waits for its hold to end, a copy at the limit is left to the timeout, and a copy
+        // kept back is left to the walk of its NACK.
         DATA_PROBE: begin
           d.snd.probe_pending = 1'b0;
           if (probe_send) begin
@@ -555,13 +568,13 @@ module isz_tx_build #(
       end
 
       // Append to the send order and arm the retransmit timer
-      if (d.send && plan.data_path != DATA_PROBE) begin
+      if ((d.send && plan.data_path != DATA_PROBE) || retx_kept) begin
         d.link_write           = ctx.snd.send_order.valid;
         d.link_idx             = ctx.snd.send_order.tail;
         d.snd.send_order       = list_append(ctx.snd.send_order, d.entry_idx);
         d.arm                  = send_arm;
         d.snd.retx_timer_armed = 1'b1;
-        d.cnt[CNT_TX_PACKETS]  = 1'b1;
+        d.cnt[CNT_TX_PACKETS]  = d.send;
       end
 
       // Arm the RNR timer for a retry that is not yet due. The NACK armed it only for an empty
@@ -581,8 +594,8 @@ module isz_tx_build #(
         d.outcome = !plan.paced ? FIN_REQUEUE : plan.distant ? FIN_DROP : FIN_CALENDAR;
         d.due     = plan.release_time + t1_t'(plan.interval);
         far_wait  = plan.paced && plan.distant;
-      end else if (rnr_discard || plan.data_path == DATA_PROBE) begin
-        // Look again after a probe that sent nothing, because other data may wait
+      end else if (rnr_discard || retx_kept || plan.data_path == DATA_PROBE) begin
+        // Look again after a probe or resend that sent nothing, because other data may wait
         d.outcome = FIN_REQUEUE;
       end else if (plan.data_path == DATA_PACED) begin
         d.outcome = plan.distant ? FIN_DROP : FIN_CALENDAR;

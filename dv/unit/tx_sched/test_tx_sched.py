@@ -146,8 +146,25 @@ class Model:
             return ("push", self.push_q[conn][0])
         return None
 
+    def answered(self, conn, idx):
+        """A push copy whose push is at the head or tail of the RNR queue is kept back."""
+        st, dyn = self.desc[idx]["st"], self.desc[idx]["dyn"]
+        rnr = self.rnr_q[conn]
+        return (st["ptype"] == PT_PUSH and not dyn["resync"] and bool(rnr) and
+                st["itt_idx"] in (rnr[0], rnr[-1]))
+
+    def keep_back(self, conn):
+        """Move the answered copies at the head of the retransmit list to the send order."""
+        while self.retx[conn] and self.answered(conn, self.retx[conn][0]):
+            idx = self.retx[conn].pop(0)
+            dyn = self.desc[idx]["dyn"]
+            dyn["on_retx"] = 0
+            self.place(conn, {"st": self.desc[idx]["st"], "resync": dyn["resync"],
+                              "retry": dyn["retry"], "attempt": dyn["attempt"], "idx": idx})
+
     def next_data(self, conn, now_low):
         while True:
+            self.keep_back(conn)
             if self.retx[conn]:
                 return ("retx", self.retx[conn][0])
             if self.pull_data_q[conn] and self.data_open(conn) and self.cwnd_open(conn):
@@ -220,15 +237,17 @@ class Model:
         if len(packet["beats"]) != 1:
             self.bench.fail(f"conn {conn}: data packet of {len(packet['beats'])} beats")
 
-    def record_send(self, conn, record, t1):
+    def place(self, conn, record):
         snd = self.ctx[conn]["snd"]
-        record = dict(record)
         # A send to an empty list always arms, because these tests keep the peer's bases level
         empty = not self.send_order[conn]
-        self.send_order[conn].append(record)
+        self.send_order[conn].append(dict(record))
         if empty or not snd["retx_timer_armed"]:
             self.arms[conn] += 1
             snd["retx_timer_armed"] = 1
+
+    def record_send(self, conn, record, t1):
+        self.place(conn, record)
         self.sent_times[conn].append(self.bench.now)
         self.offer_times[conn].append(self.bench.header_offered)
         self.t1_times.setdefault(conn, []).append(t1)
@@ -842,6 +861,7 @@ class Bench:
     def check_final(self, blocked=None):
         model = self.model
         for conn in model.ctx:
+            model.keep_back(conn)
             want = model.ctx[conn]
             got = self.ctx[conn]
             snd, want_snd = got["snd"], want["snd"]
@@ -1170,6 +1190,108 @@ async def mixed_paths(dut):
             bench.fail(f"conn {conn}: work left")
     bench.check_final()
     bench.finish("mixed_paths")
+
+
+@cocotb.test()
+async def answered_copies(dut):
+    """Push copies whose push waits at the head or tail of the RNR queue go back to the send
+    order unsent, and a probe of such a copy sends nothing. Every other copy is resent."""
+    bench = Bench(dut, seed=313)
+    await bench.start()
+    await bench.wait_init()
+    rng = bench.rng
+    model = bench.model
+    retx_conns = list(range(3, CONNS, 7))[:6]
+    probe_conns = list(range(5, CONNS, 9))[:4]
+
+    def entry(conn, state, due_ns):
+        record = ITT.blank()
+        record["st"].update(conn=conn, rsn=rng.randrange(PSN_MOD), op=OP_PUSH,
+                            length=rng.randrange(1, 4096), handle=rng.randrange(1 << 48))
+        record["dyn"].update(state=state, psn=rng.randrange(PSN_MOD),
+                             attempt=rng.randrange(7), due=(bench.now + due_ns) % T1_MOD)
+        return bench.new_itt(record)
+
+    def copy_of(conn, ptype, itt_idx, retx, resync=0):
+        record = DESC.blank()
+        record["st"].update(conn=conn, ptype=ptype, psn=rng.randrange(PSN_MOD),
+                            rsn=rng.randrange(PSN_MOD), handle=rng.randrange(1 << 48),
+                            length=rng.randrange(1, 4096), itt_idx=itt_idx,
+                            req_window=int(ptype == PT_PULL_REQ))
+        record["dyn"].update(send_t1=(bench.now - 4000) % T1_MOD, retx_count=1,
+                             attempt=rng.randrange(8), retry=rng.randrange(2), resync=resync,
+                             on_retx=int(retx))
+        idx = bench.new_desc(record)
+        model.desc[idx]["closed"] = ptype
+        return idx
+
+    def queue(conn, ctx, order, retx, rnr):
+        bench.link(bench.desc, model.desc, order, "next")
+        bench.link(bench.desc, model.desc, retx, "next")
+        bench.link(bench.itt, model.itt, rnr, "q_next")
+        ctx["snd"]["send_order"] = bench.as_list(order)
+        ctx["snd"]["retx"] = bench.as_list(retx)
+        ctx["snd"]["retx_timer_armed"] = int(bool(order))
+        ctx["txn"]["rnr_q"] = bench.as_list(rnr)
+        bench.add_conn(conn, ctx)
+        model.retx[conn] = list(retx)
+        model.rnr_q[conn] = list(rnr)
+        model.rnr_dues[conn] = {model.itt[i]["dyn"]["due"] for i in rnr
+                                if model.itt[i]["dyn"]["state"] == ITT_RNR_WAIT}
+        model.send_order[conn] = [
+            {"st": model.desc[i]["st"], "resync": model.desc[i]["dyn"]["resync"],
+             "retry": model.desc[i]["dyn"]["retry"], "attempt": model.desc[i]["dyn"]["attempt"],
+             "idx": i} for i in order]
+
+    # Retransmit lists with copies of ended, RNR-waiting and other pushes
+    kept = {}
+    resent = {}
+    waiting = {}
+    for n, conn in enumerate(retx_conns):
+        ctx = bench.active_ctx(conn)
+        rnr = [entry(conn, ITT_RESYNC_WAIT, -1000)]
+        if n % 2:
+            rnr.append(entry(conn, ITT_RNR_WAIT, 3000))
+        rnr.append(entry(conn, ITT_RNR_WAIT, 60_000))
+        head, tail = rnr[0], rnr[-1]
+        other = bench.new_itt(ITT.blank())
+        order = [copy_of(conn, PT_PUSH, other, False) for _ in range(n % 3)]
+        retx = [copy_of(conn, PT_PUSH, head, True), copy_of(conn, PT_PUSH, other, True),
+                copy_of(conn, PT_PUSH, tail, True), copy_of(conn, PT_PUSH, head, True, resync=1),
+                copy_of(conn, PT_PULL_REQ, tail, True), copy_of(conn, PT_PULL_DATA, head, True)]
+        rng.shuffle(retx)
+        queue(conn, ctx, order, retx, rnr)
+        kept[conn] = sum(model.answered(conn, idx) for idx in retx)
+        resent[conn] = len(retx) - kept[conn]
+        waiting[conn] = rnr[1:]
+
+    # Probes of a send-order tail whose push waits for its resync
+    for conn in probe_conns:
+        ctx = bench.active_ctx(conn)
+        rnr = [entry(conn, ITT_RESYNC_WAIT, -1000)]
+        other = bench.new_itt(ITT.blank())
+        order = [copy_of(conn, PT_PUSH, other, False) for _ in range(rng.randrange(3))]
+        order.append(copy_of(conn, PT_PUSH, rnr[0], False))
+        ctx["snd"]["probe_pending"] = 1
+        queue(conn, ctx, order, [], rnr)
+
+    for conn in retx_conns + probe_conns:
+        bench.wake(conn, 0)
+    log(f"answered copies queued on {len(retx_conns)} connections, probes on "
+        f"{len(probe_conns)}")
+    await bench.settle()
+    for conn in retx_conns:
+        sent = model.data_packets[conn]
+        log(f"conn {conn}: {sent} packets, {kept[conn]} copies kept back")
+        if sent != resent[conn] + 1 or model.rnr_q[conn] != waiting[conn]:
+            bench.fail(f"conn {conn}: {sent} packets and RNR queue {model.rnr_q[conn]}, expected "
+                       f"{resent[conn]} resends and the resync of the queue head")
+    for conn in probe_conns:
+        if model.data_packets[conn] != 1 or bench.ctx[conn]["snd"]["probe_pending"]:
+            bench.fail(f"conn {conn}: {model.data_packets[conn]} packets, probe_pending "
+                       f"{bench.ctx[conn]['snd']['probe_pending']}, expected the resync alone")
+    bench.check_final()
+    bench.finish("answered_copies")
 
 
 @cocotb.test()
