@@ -21,11 +21,13 @@ from model import rue_ref  # noqa: E402
 from model.transport import Answer, Delivery  # noqa: E402
 from model.wire import Sent  # noqa: E402
 
+from env.agents import make_packet  # noqa: E402
 from env.bench import FLAG_TX_VALID  # noqa: E402
 from env.environment import Environment  # noqa: E402
 from env.harness import known_issue, run_harness  # noqa: E402
 from env.regbus import DEFAULT_CWND, DEFAULT_TARGET  # noqa: E402
 from test_lossy import Peer  # noqa: E402
+from test_targets import StampedSource, percentile, spread  # noqa: E402
 from test_top import CFG  # noqa: E402
 
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
@@ -38,6 +40,12 @@ OFFER_SLACK_NS = 3
 
 # Calendar horizon of the specification, 1,024 slots of 32 ns
 HORIZON_NS = 1024 * 32
+
+# A pacing time at most this far ahead keeps its connection in the calendar
+QUEUE_HORIZON_NS = 24_576
+
+# Time after a request is taken within which an unpaced connection sends it
+SETUP_SEND_NS = 3000
 
 # Time from a header's first offer on tx_tdata within which the ACK it carries must be built
 BUILD_SLACK_NS = 40
@@ -523,10 +531,316 @@ async def test_pacing_window_lifted(dut):
     await finish(env, peer)
 
 
+async def paced_then_torn_down(env, peer, conn, rtt_ns, count):
+    """Pace a connection by one ACK rtt_ns after its first push, then tear it down after its
+    first paced push. Returns the result and the paced push."""
+    cwnd = ONE_PACKET // 16
+    for index in range(count):
+        env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xE000 + index)
+    peer.on_push = lambda packet: (peer.acknowledge_at(packet, rtt_ns) if packet.header.psn == 0
+                                   else None)
+
+    # Take the interval from the first ACK
+    await wait_until(env, lambda: any(a.header.dst_conn == conn for a, _, _ in peer.acks), 4000,
+                     f"the first ACK of connection {conn}")
+    rx_ns = next(rx for a, rx, _ in peer.acks if a.header.dst_conn == conn)
+    result = first_result(peer.pushes[0], rx_ns, cwnd)
+    cocotb.log.info("connection %d: first ACK received at %d ns, RTT %d ns, paced %d, interval "
+                    "%d ns", conn, rx_ns, result.state.rtt, result.paced, result.pace)
+    env.model.require(result.paced and result.pace < QUEUE_HORIZON_NS, f"interval {result.pace} "
+                      f"ns, expected one that keeps the connection in the calendar")
+    await wait_until(env, lambda: 1 in peer.pushes, 4000, "the first paced push")
+    paced = peer.pushes[1]
+    cocotb.log.info("connection %d: first paced push offered %d ns after the ACK, pacing time of "
+                    "the next %d ns after it", conn, paced.offer_ns - rx_ns, result.pace)
+    await ClockCycles(env.dut.clk, 200)
+
+    # Tear down with the third push waiting for its pacing time
+    env.model.tearing_down("u", conn)
+    await env.regs["u"].tear_down(conn)
+    start_cycle = env.loop.cycle
+    while (await env.regs["u"].read_connection(conn))["state"] != lay.CONN_IDLE:
+        env.model.require(env.loop.cycle - start_cycle < 40_000, f"connection {conn} never IDLE")
+        await ClockCycles(env.dut.clk, 20)
+    env.model.tear_down("u", conn)
+    cocotb.log.info("connection %d IDLE at cycle %d, %d ns before the old pacing time", conn,
+                    env.loop.cycle, paced.offer_ns + result.pace - env.loop.now_ns())
+    return result, paced
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_pacing_setup_in_horizon(dut):
+    """A connection torn down while paced within the calendar sends at once after a new set-up."""
+    phases = ((26, 0x1BB, 1000), (27, 0x1CC, 656), (28, 0x1DD, 700))
+    conn, peer_id, _ = phases[0]
+    env, peer = await start(dut, 3104, conn, peer_id, cwnd=ONE_PACKET // 16, params=STILL)
+    OfferWatch(env)
+    peers = {conn: peer}
+    for conn, peer_id, _ in phases[1:]:
+        env.model.set_up("peer", peer_id, conn, False, "u")
+        await connect(env, conn, peer_id, False, cwnd=ONE_PACKET // 16)
+        peers[conn] = ScriptPeer(env, conn, peer_id)
+
+    for conn, peer_id, rtt_ns in phases:
+        peer = peers[conn]
+        result, paced = await paced_then_torn_down(env, peer, conn, rtt_ns, 4)
+        old_due = paced.offer_ns + result.pace
+
+        # Set up again with a window of 128 packets and push at once
+        peer.restart()
+        peer.on_push = lambda packet, peer=peer: peer.acknowledge_at(packet, 1000)
+        await connect(env, conn, peer_id, False, cwnd=128 * ONE_PACKET)
+        setup_ns = env.loop.now_ns()
+        for index in range(3):
+            env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xF000 + index)
+        await wait_until(env, lambda: env.initiator("u").idle(), 2000, "the new pushes taken")
+        await wait_until(env, lambda: len(peer.pushes) == 3, 40_000,
+                         f"the three pushes of the new set-up of connection {conn}")
+        for psn in range(3):
+            packet = peer.pushes[psn]
+            taken = env.model.initiator_txn("u", conn, packet.header.rsn).accept_ns
+            cocotb.log.info("connection %d, push %d of the new set-up: offered %d ns after the "
+                            "set-up, %d ns after it was taken, %d ns from the old pacing time",
+                            conn, psn, packet.offer_ns - setup_ns, packet.offer_ns - taken,
+                            packet.offer_ns - old_due)
+            env.model.check(packet.offer_ns - taken <= SETUP_SEND_NS, f"connection {conn}, "
+                            f"interval {result.pace} ns: push {psn} of the new set-up left "
+                            f"{packet.offer_ns - taken} ns after it was taken and "
+                            f"{packet.offer_ns - setup_ns} ns after the set-up, expected at once")
+        await wait_until(env, lambda: not [t for t in env.model.open_transactions()
+                                           if t.inst == "u" and t.conn == conn], 40_000,
+                         f"the completions of connection {conn}", step=100)
+    await finish(env, peer)
+
+
+# Lateness at 90 % load
+
+LOAD_CONNS = 64
+LOAD_CWND = ONE_PACKET // 16
+LOAD_RTT_NS = 44
+LOAD_TARGET = (1 << 14) - 1
+LOAD_TIMER_NS = (1 << 24) - 1
+LOAD_PARAMS = dict(rue_cwnd_min=1, rue_increase=32_768 << 16, rue_gain=0, rue_flags=0,
+                   rto_min=LOAD_TIMER_NS, probe_min=LOAD_TIMER_NS,
+                   lost_nack_timeout=LOAD_TIMER_NS)
+LOAD_RUE = rue_ref.Params(cwnd_min=1, additive_increase=0, fabric_gain=0, endpoint_gain=0,
+                          once_per_rtt=0)
+ACK_BATCH = 8
+WAITING_PUSHES = 4
+WARMUP_INTERVALS = 8
+MEASURE_INTERVALS = 16
+REPORT_INTERVALS = 4
+
+# Limits of the specification's performance table
+PACING_LATE_NS = 64
+PACING_QUANTILE = 0.99
+
+# A push counts only if the block took it this long before its pacing time
+TAKEN_AHEAD_NS = 200
+
+
+class BatchPeer:
+    """The far end of many paced connections, which acknowledges a batch of pushes at a time.
+
+    Each ACK carries a receive time exactly rtt_ns after the T1 it echoes, so every RTT sample
+    and every interval stays the same.
+    """
+
+    def __init__(self, env, flows, rtt_ns):
+        self.env = env
+        self.flows = flows
+        self.rtt_ns = rtt_ns
+        self.refill = True
+        self.drain = False
+        self.handles = 0
+        endpoint = env.endpoints["u"]
+        endpoint.packet_source = StampedSource(endpoint.packet_source, lambda packet, cycle: None)
+        forward = endpoint.packet_sink.forward
+
+        def watch(source, packet):
+            forward(source, packet)
+            self.block_sent(packet)
+
+        endpoint.packet_sink.forward = watch
+
+    def add_push(self, flow):
+        self.handles += 1
+        self.env.initiator("u").add(flow.conn, lay.OP_PUSH, 64, self.handles)
+
+    def block_sent(self, packet):
+        h = packet.header
+        flow = self.flows.get(h.src_conn)
+        if packet.ptype != lay.PT_PUSH or flow is None or h.psn in flow.pushes:
+            return
+        flow.pushes[h.psn] = packet
+        if h.psn == 0 or self.drain or h.psn % ACK_BATCH == 0:
+            self.acknowledge(flow, h.psn + 1)
+        if self.refill and h.psn > 0:
+            self.add_push(flow)
+
+    def acknowledge(self, flow, upto):
+        """Report the pushes below upto received, by an ACK that echoes the T1 of upto - 1."""
+        model = self.env.model
+        loop = self.env.loop
+        for psn in range(flow.acked, upto):
+            txn = model.initiator_txn("u", flow.conn, flow.pushes[psn].header.rsn)
+            txn.deliveries.append(Delivery(loop.cycle, loop.now_ns(), 0, 0, 0, psn))
+            txn.answers.append(Answer(lay.RSP_SUCCESS, loop.now_ns()))
+            txn.expected = (lay.ST_SUCCESS, 0, txn.length)
+        flow.acked = upto
+        last = flow.pushes[upto - 1]
+        t1 = last.header.t1
+        rx_ns = last.offer_ns - (last.offer_ns - t1) % lay.TIME_MOD + self.rtt_ns
+        beat = lay.HDR_ACK.pack(ptype=lay.PT_BACK, dst_conn=flow.conn, src_conn=flow.peer_id,
+                                rcv_base=upto, ack_base=upto, req_base=0, echo_t1=t1)
+        packet = make_packet([beat])
+        packet.rx_ns = rx_ns
+        wait = max(1, math.ceil((rx_ns - loop.now_ns()) / CYCLE_NS))
+        self.env.feed.inject(packet, loop.cycle + wait)
+
+    def finish_batches(self):
+        """Acknowledge every push sent so far, and each later one as it leaves."""
+        self.drain = True
+        for flow in self.flows.values():
+            if flow.pushes and flow.acked < len(flow.pushes):
+                self.acknowledge(flow, len(flow.pushes))
+
+
+def lateness(env, flows, pace, start_ns, end_ns):
+    """Offer time less pacing time of each measured push, and the count of pushes left out.
+
+    A push is measured when the push before it left in the window from start_ns to end_ns and
+    the block had taken it TAKEN_AHEAD_NS before its pacing time.
+    """
+    late = []
+    after_t1 = 0
+    skipped = 0
+    for flow in flows.values():
+        for psn in range(2, len(flow.pushes)):
+            before, after = flow.pushes[psn - 1], flow.pushes[psn]
+            if not start_ns <= before.offer_ns < end_ns:
+                continue
+            due = before.offer_ns + pace
+            txn = env.model.initiator_txn("u", flow.conn, after.header.rsn)
+            if txn.accept_ns > due - TAKEN_AHEAD_NS:
+                skipped += 1
+                continue
+            late.append(after.offer_ns - due)
+            shift = (after.header.t1 - due % lay.TIME_MOD + lay.TIME_HALF) % lay.TIME_MOD
+            after_t1 += shift - lay.TIME_HALF > 0
+    return late, after_t1, skipped
+
+
+def lateness_line(late):
+    within = sum(1 for x in late if x <= PACING_LATE_NS) / max(1, len(late))
+    return within, (f"{100 * within:.2f} % within {PACING_LATE_NS} ns, median "
+                    f"{percentile(late, 0.5)} ns, p99 {percentile(late, PACING_QUANTILE)} ns late "
+                    f"({len(late)} pushes)" if late else "no pushes measured")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_pacing_lateness_at_load(dut):
+    """Paced pushes at 90 % load leave within 64 ns of their pacing time, none early."""
+    seed = 3105
+    env = Environment(dut, CFG, seed, pair=False)
+    await env.start()
+    rng = env.rng
+    bus = env.regs["u"]
+    for name, value in LOAD_PARAMS.items():
+        await bus.write_ok(getattr(reg, name.upper()), value)
+    cocotb.log.info("parameters: %s", ", ".join(f"{k} {v}" for k, v in LOAD_PARAMS.items()))
+
+    # Set up the paced connections
+    conns = rng.sample(range(CFG.conns), LOAD_CONNS)
+    flows = {}
+    for conn in conns:
+        peer_id = (conn * 37 + 11) % CFG.conns
+        env.model_set_up("u", conn, peer_id, False, "peer")
+        env.wire.forget_flow("peer", peer_id)
+        await bus.set_up(conn, peer_id, False, cwnd=LOAD_CWND, fabric=LOAD_TARGET,
+                         endpoint=LOAD_TARGET)
+        flows[conn] = SimpleNamespace(conn=conn, peer_id=peer_id, pushes={}, acked=0)
+    cocotb.log.info("%d connections set up with window %d/65536 packets, seed %d", len(conns),
+                    LOAD_CWND, seed)
+    OfferWatch(env)
+    peer = BatchPeer(env, flows, LOAD_RTT_NS)
+
+    # Find the interval that the ACKs give
+    state = rue_ref.State(LOAD_CWND, LOAD_CWND, 0, 0, LOAD_TARGET, LOAD_TARGET)
+    first = rue_ref.update(LOAD_RUE, rue_ref.Event(rue_ref.ACK, 1, 0, LOAD_RTT_NS, 0, state))
+    again = rue_ref.update(LOAD_RUE, rue_ref.Event(rue_ref.ACK, ACK_BATCH, 0, LOAD_RTT_NS, 0,
+                                                   first.state))
+    pace = first.pace
+    env.model.require(first.paced and again.pace == pace, f"results {first} and {again} do not "
+                      "keep one interval")
+    offered = len(conns) / pace
+    cocotb.log.info("RTT %d ns, interval %d ns, offered %.3f pushes per cycle", LOAD_RTT_NS, pace,
+                    offered * CYCLE_NS)
+
+    # Start the connections evenly over one interval
+    env.watchdog_cycles = 200_000
+    start_cycle = env.loop.cycle
+    step = pace / CYCLE_NS / len(conns)
+    for index, conn in enumerate(conns):
+        while env.loop.cycle - start_cycle < index * step:
+            await ClockCycles(dut.clk, 1)
+        for _ in range(WAITING_PUSHES + 1):
+            peer.add_push(flows[conn])
+    await wait_until(env, lambda: all(1 in f.pushes for f in flows.values()), 20_000,
+                     "the first paced push of every connection", step=4)
+    start_ns = env.loop.now_ns() + WARMUP_INTERVALS * pace
+    cocotb.log.info("every connection paced at cycle %d, measuring from %d ns", env.loop.cycle,
+                    start_ns)
+    await wait_ns(env, start_ns)
+
+    # Measure, and report the figure as it builds up
+    interval_cycles = math.ceil(pace / CYCLE_NS)
+    sent_at_start = sum(len(f.pushes) for f in flows.values())
+    for period in range(MEASURE_INTERVALS // REPORT_INTERVALS):
+        await ClockCycles(dut.clk, REPORT_INTERVALS * interval_cycles)
+        late, _, _ = lateness(env, flows, pace, start_ns, env.loop.now_ns() - pace)
+        cocotb.log.info("pacing after %d intervals: %s; %d requests waiting at the request "
+                        "port, %d free ITT entries", (period + 1) * REPORT_INTERVALS,
+                        lateness_line(late)[1], len(env.initiator("u").queue),
+                        await bus.read_ok(reg.ITT_LEVEL))
+    end_ns = env.loop.now_ns()
+    sent = sum(len(f.pushes) for f in flows.values()) - sent_at_start
+    peer.refill = False
+    peer.finish_batches()
+
+    # Let the last pushes leave before the figure is taken
+    await wait_until(env, lambda: not env.model.open_transactions(), 40_000,
+                     "the completions of every push", step=100)
+    late, after_t1, skipped = lateness(env, flows, pace, start_ns, end_ns)
+    within, line = lateness_line(late)
+    early = [x for x in late if x < -OFFER_SLACK_NS]
+    cocotb.log.info("pacing over %d ns: %.3f pushes per cycle, %s", end_ns - start_ns,
+                    sent / (end_ns - start_ns) * CYCLE_NS, line)
+    cocotb.log.info("lateness, ns: %s", spread(late))
+    cocotb.log.info("measured pushes built after their pacing time (T1 after it): %d; left out "
+                    "because taken less than %d ns ahead: %d", after_t1, TAKEN_AHEAD_NS, skipped)
+    env.model.require(late, "no push was measured")
+    env.model.check(not early, f"{len(early)} pushes offered before their pacing time, the "
+                    f"earliest {-min(late)} ns")
+    env.model.check(within >= PACING_QUANTILE, f"pacing at 90 % load: {line}, expected at least "
+                    f"{100 * PACING_QUANTILE:.0f} % within {PACING_LATE_NS} ns")
+    await env.wait_quiet()
+    env.model.final_check()
+    await env.check_counters("u", clean=True)
+    env.model.assert_clean()
+    cocotb.log.info("end checks done: %s", env.progress_line())
+
+
 # Pytest entries, one build of the single instance for this module
 
 # Known issues: these fail on the design as it stands
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_pacing_setup_in_horizon": "the first push of the new set-up leaves 15.2, 9.7 and 10.4 us "
+                                    "after it was taken, within 25 ns of the old pacing time, for "
+                                    "intervals of 16.0, 10.5 and 11.2 us",
+    "test_pacing_lateness_at_load": "82 to 97 % of paced pushes within 64 ns of their pacing time "
+                                    "(median 16 to 24 ns, p99 121 to 181 ns late), none early",
+}
 
 
 def known(name):
@@ -539,6 +853,8 @@ TESTS = [known(name) for name in [
     "test_pacing_time_from_offer",
     "test_pacing_new_incarnation",
     "test_pacing_window_lifted",
+    "test_pacing_setup_in_horizon",
+    "test_pacing_lateness_at_load",
 ]]
 
 
