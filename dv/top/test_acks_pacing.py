@@ -626,10 +626,9 @@ LOAD_PARAMS = dict(rue_cwnd_min=1, rue_increase=32_768 << 16, rue_gain=0, rue_fl
 LOAD_RUE = rue_ref.Params(cwnd_min=1, additive_increase=0, fabric_gain=0, endpoint_gain=0,
                           once_per_rtt=0)
 ACK_BATCH = 8
-WAITING_PUSHES = 4
-WARMUP_INTERVALS = 8
-MEASURE_INTERVALS = 16
+WARMUP_INTERVALS = 3
 REPORT_INTERVALS = 4
+LOAD_ROUNDS = 3
 
 # Limits of the specification's performance table
 PACING_LATE_NS = 64
@@ -643,15 +642,15 @@ class BatchPeer:
     """The far end of many paced connections, which acknowledges a batch of pushes at a time.
 
     Each ACK carries a receive time exactly rtt_ns after the T1 it echoes, so every RTT sample
-    and every interval stays the same.
+    and every interval stays the same. The first push of each connection is acknowledged by
+    the test, and the last one at once.
     """
 
-    def __init__(self, env, flows, rtt_ns):
+    def __init__(self, env, rtt_ns):
         self.env = env
-        self.flows = flows
+        self.flows = {}
         self.rtt_ns = rtt_ns
-        self.refill = True
-        self.drain = False
+        self.last_psn = None
         self.handles = 0
         endpoint = env.endpoints["u"]
         endpoint.packet_source = StampedSource(endpoint.packet_source, lambda packet, cycle: None)
@@ -673,10 +672,8 @@ class BatchPeer:
         if packet.ptype != lay.PT_PUSH or flow is None or h.psn in flow.pushes:
             return
         flow.pushes[h.psn] = packet
-        if h.psn == 0 or self.drain or h.psn % ACK_BATCH == 0:
+        if h.psn > 0 and (h.psn % ACK_BATCH == 0 or h.psn == self.last_psn):
             self.acknowledge(flow, h.psn + 1)
-        if self.refill and h.psn > 0:
-            self.add_push(flow)
 
     def acknowledge(self, flow, upto):
         """Report the pushes below upto received, by an ACK that echoes the T1 of upto - 1."""
@@ -698,16 +695,10 @@ class BatchPeer:
         wait = max(1, math.ceil((rx_ns - loop.now_ns()) / CYCLE_NS))
         self.env.feed.inject(packet, loop.cycle + wait)
 
-    def finish_batches(self):
-        """Acknowledge every push sent so far, and each later one as it leaves."""
-        self.drain = True
-        for flow in self.flows.values():
-            if flow.pushes and flow.acked < len(flow.pushes):
-                self.acknowledge(flow, len(flow.pushes))
-
 
 def lateness(env, flows, pace, start_ns, end_ns):
-    """Offer time less pacing time of each measured push, and the count of pushes left out.
+    """Offer time less pacing time of each measured push, how many of them carry a T1 after
+    their pacing time, and how many pushes were left out.
 
     A push is measured when the push before it left in the window from start_ns to end_ns and
     the block had taken it TAKEN_AHEAD_NS before its pacing time.
@@ -738,20 +729,16 @@ def lateness_line(late):
                     f"({len(late)} pushes)" if late else "no pushes measured")
 
 
-@cocotb.test(timeout_time=200, timeout_unit="ms")
-async def test_pacing_lateness_at_load(dut):
-    """Paced pushes at 90 % load leave within 64 ns of their pacing time, none early."""
-    seed = 3105
-    env = Environment(dut, CFG, seed, pair=False)
-    await env.start()
-    rng = env.rng
-    bus = env.regs["u"]
-    for name, value in LOAD_PARAMS.items():
-        await bus.write_ok(getattr(reg, name.upper()), value)
-    cocotb.log.info("parameters: %s", ", ".join(f"{k} {v}" for k, v in LOAD_PARAMS.items()))
+async def paced_round(env, peer, conns, pace, pushes, round_index, late):
+    """Fill the ITT pool with pushes, pace every connection over one interval, and measure.
 
-    # Set up the paced connections
-    conns = rng.sample(range(CFG.conns), LOAD_CONNS)
+    Each connection holds its later pushes behind its first until the test acknowledges that
+    one, because its window of 1/16 packet allows one packet in flight before its first rate
+    result. The pool is therefore full before pacing starts, and no request is taken while the
+    lateness is measured.
+    """
+    dut = env.dut
+    bus = env.regs["u"]
     flows = {}
     for conn in conns:
         peer_id = (conn * 37 + 11) % CFG.conns
@@ -760,10 +747,85 @@ async def test_pacing_lateness_at_load(dut):
         await bus.set_up(conn, peer_id, False, cwnd=LOAD_CWND, fabric=LOAD_TARGET,
                          endpoint=LOAD_TARGET)
         flows[conn] = SimpleNamespace(conn=conn, peer_id=peer_id, pushes={}, acked=0)
-    cocotb.log.info("%d connections set up with window %d/65536 packets, seed %d", len(conns),
-                    LOAD_CWND, seed)
+    peer.flows = flows
+    peer.last_psn = pushes - 1
+
+    # Fill the pool, first pushes first
+    fill_cycle = env.loop.cycle
+    for _ in range(pushes):
+        for conn in conns:
+            peer.add_push(flows[conn])
+    await wait_until(env, lambda: env.initiator("u").idle()
+                     and all(0 in f.pushes for f in flows.values()), 40_000,
+                     "every push taken and every first push sent")
+    cocotb.log.info("round %d: %d pushes taken in %d cycles, %d free ITT entries", round_index,
+                    len(conns) * pushes, env.loop.cycle - fill_cycle,
+                    await bus.read_ok(reg.ITT_LEVEL))
+
+    # Acknowledge the first pushes evenly over one interval
+    # Each first ACK keeps a receive time rtt_ns after its T1 although it arrives long after,
+    # so the first RTT sample equals every later one.
+    start_cycle = env.loop.cycle
+    step = pace / CYCLE_NS / len(conns)
+    for index, conn in enumerate(conns):
+        while env.loop.cycle - start_cycle < index * step:
+            await ClockCycles(dut.clk, 1)
+        peer.acknowledge(flows[conn], 1)
+    await wait_until(env, lambda: all(1 in f.pushes for f in flows.values()), 20_000,
+                     "the first paced push of every connection", step=4)
+    start_ns = max(f.pushes[1].offer_ns for f in flows.values()) + WARMUP_INTERVALS * pace
+
+    # Report the figure as it builds up
+    interval_cycles = math.ceil(pace / CYCLE_NS)
+    periods = 0
+    while not all(len(f.pushes) == pushes for f in flows.values()):
+        env.model.require(periods <= 2 * pushes, f"round {round_index}: pushes still waiting "
+                          f"after {periods * REPORT_INTERVALS} intervals")
+        await ClockCycles(dut.clk, REPORT_INTERVALS * interval_cycles)
+        periods += 1
+        part, _, _ = lateness(env, flows, pace, start_ns, env.loop.now_ns() - pace)
+        cocotb.log.info("round %d after %d intervals: %s; so far %s", round_index,
+                        periods * REPORT_INTERVALS, lateness_line(part)[1],
+                        lateness_line(late + part)[1])
+    end_ns = min(f.pushes[pushes - 1].offer_ns for f in flows.values())
+    sent = sum(1 for f in flows.values() for p in f.pushes.values()
+               if start_ns <= p.offer_ns < end_ns)
+    measured, after_t1, skipped = lateness(env, flows, pace, start_ns, end_ns)
+    cocotb.log.info("round %d: %.3f pushes per cycle from %d to %d ns, %s; measured pushes built "
+                    "after their pacing time (T1 after it) %d, left out because taken less than "
+                    "%d ns ahead %d", round_index, sent / (end_ns - start_ns) * CYCLE_NS,
+                    start_ns, end_ns, lateness_line(measured)[1], after_t1, TAKEN_AHEAD_NS,
+                    skipped)
+    late += measured
+
+    # Tear the connections down once their pushes have completed
+    await wait_until(env, lambda: not env.model.open_transactions(), 40_000,
+                     "the completions of every push", step=100)
+    for conn in conns:
+        env.model.tearing_down("u", conn)
+        await bus.tear_down(conn)
+    for conn in conns:
+        start_cycle = env.loop.cycle
+        while (await bus.read_connection(conn))["state"] != lay.CONN_IDLE:
+            env.model.require(env.loop.cycle - start_cycle < 40_000, f"connection {conn} never "
+                              "IDLE")
+            await ClockCycles(dut.clk, 20)
+        env.model.tear_down("u", conn)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_pacing_lateness_at_load(dut):
+    """Paced pushes at 90 % load leave within 64 ns of their pacing time, none early."""
+    seed = 3105
+    env = Environment(dut, CFG, seed, pair=False)
+    await env.start()
+    bus = env.regs["u"]
+    for name, value in LOAD_PARAMS.items():
+        await bus.write_ok(getattr(reg, name.upper()), value)
+    cocotb.log.info("parameters: %s", ", ".join(f"{k} {v}" for k, v in LOAD_PARAMS.items()))
     OfferWatch(env)
-    peer = BatchPeer(env, flows, LOAD_RTT_NS)
+    peer = BatchPeer(env, LOAD_RTT_NS)
+    env.watchdog_cycles = 200_000
 
     # Find the interval that the ACKs give
     state = rue_ref.State(LOAD_CWND, LOAD_CWND, 0, 0, LOAD_TARGET, LOAD_TARGET)
@@ -773,52 +835,20 @@ async def test_pacing_lateness_at_load(dut):
     pace = first.pace
     env.model.require(first.paced and again.pace == pace, f"results {first} and {again} do not "
                       "keep one interval")
-    offered = len(conns) / pace
-    cocotb.log.info("RTT %d ns, interval %d ns, offered %.3f pushes per cycle", LOAD_RTT_NS, pace,
-                    offered * CYCLE_NS)
+    pushes = CFG.pool // LOAD_CONNS
+    cocotb.log.info("RTT %d ns, interval %d ns, %d connections offer %.3f pushes per cycle, %d "
+                    "pushes each per round", LOAD_RTT_NS, pace, LOAD_CONNS,
+                    LOAD_CONNS / pace * CYCLE_NS, pushes)
 
-    # Start the connections evenly over one interval
-    env.watchdog_cycles = 200_000
-    start_cycle = env.loop.cycle
-    step = pace / CYCLE_NS / len(conns)
-    for index, conn in enumerate(conns):
-        while env.loop.cycle - start_cycle < index * step:
-            await ClockCycles(dut.clk, 1)
-        for _ in range(WAITING_PUSHES + 1):
-            peer.add_push(flows[conn])
-    await wait_until(env, lambda: all(1 in f.pushes for f in flows.values()), 20_000,
-                     "the first paced push of every connection", step=4)
-    start_ns = env.loop.now_ns() + WARMUP_INTERVALS * pace
-    cocotb.log.info("every connection paced at cycle %d, measuring from %d ns", env.loop.cycle,
-                    start_ns)
-    await wait_ns(env, start_ns)
-
-    # Measure, and report the figure as it builds up
-    interval_cycles = math.ceil(pace / CYCLE_NS)
-    sent_at_start = sum(len(f.pushes) for f in flows.values())
-    for period in range(MEASURE_INTERVALS // REPORT_INTERVALS):
-        await ClockCycles(dut.clk, REPORT_INTERVALS * interval_cycles)
-        late, _, _ = lateness(env, flows, pace, start_ns, env.loop.now_ns() - pace)
-        cocotb.log.info("pacing after %d intervals: %s; %d requests waiting at the request "
-                        "port, %d free ITT entries", (period + 1) * REPORT_INTERVALS,
-                        lateness_line(late)[1], len(env.initiator("u").queue),
-                        await bus.read_ok(reg.ITT_LEVEL))
-    end_ns = env.loop.now_ns()
-    sent = sum(len(f.pushes) for f in flows.values()) - sent_at_start
-    peer.refill = False
-    peer.finish_batches()
-
-    # Let the last pushes leave before the figure is taken
-    await wait_until(env, lambda: not env.model.open_transactions(), 40_000,
-                     "the completions of every push", step=100)
-    late, after_t1, skipped = lateness(env, flows, pace, start_ns, end_ns)
+    # Measure over rounds of new connections
+    late = []
+    for round_index in range(LOAD_ROUNDS):
+        conns = env.rng.sample(range(CFG.conns), LOAD_CONNS)
+        await paced_round(env, peer, conns, pace, pushes, round_index, late)
     within, line = lateness_line(late)
     early = [x for x in late if x < -OFFER_SLACK_NS]
-    cocotb.log.info("pacing over %d ns: %.3f pushes per cycle, %s", end_ns - start_ns,
-                    sent / (end_ns - start_ns) * CYCLE_NS, line)
+    cocotb.log.info("pacing at 90 %% load, seed %d: %s", seed, line)
     cocotb.log.info("lateness, ns: %s", spread(late))
-    cocotb.log.info("measured pushes built after their pacing time (T1 after it): %d; left out "
-                    "because taken less than %d ns ahead: %d", after_t1, TAKEN_AHEAD_NS, skipped)
     env.model.require(late, "no push was measured")
     env.model.check(not early, f"{len(early)} pushes offered before their pacing time, the "
                     f"earliest {-min(late)} ns")
@@ -838,8 +868,8 @@ KNOWN_ISSUES = {
     "test_pacing_setup_in_horizon": "the first push of the new set-up leaves 15.2, 9.7 and 10.4 us "
                                     "after it was taken, within 25 ns of the old pacing time, for "
                                     "intervals of 16.0, 10.5 and 11.2 us",
-    "test_pacing_lateness_at_load": "82 to 97 % of paced pushes within 64 ns of their pacing time "
-                                    "(median 16 to 24 ns, p99 121 to 181 ns late), none early",
+    "test_pacing_lateness_at_load": "97.74 % of 1,772 paced pushes within 64 ns of their pacing "
+                                    "time (median 19 ns, p99 98 ns late), none early",
 }
 
 
