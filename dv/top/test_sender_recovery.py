@@ -1110,8 +1110,9 @@ async def test_nack_rate_before_first_ack(dut):
 
 # Known issues: these fail on the design as it stands
 KNOWN_ISSUES = {
-    "test_cie_nack_before_resend": "a CIE NACK taken 9 to 34 cycles before the timeout resend "
-        "still lets the push copy leave, 9 to 39 cycles after the NACK (26 of 49 leads)",
+    "test_cie_nack_before_resend": "a CIE NACK taken 9 or 10 cycles before the timeout resend, "
+        "after the resend's transmit event asked for the connection, lets the push copy leave 9 "
+        "or 10 cycles after the NACK (2 of 49 leads)",
 }
 
 
