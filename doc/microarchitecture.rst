@@ -436,15 +436,17 @@ Transmit event (``isz_tx_sched``)
    (pool-wait list of the class).
 
    A data event with something to send waits in the calendar while the
-   connection's pacing time is more than 64 ns ahead, whether or not its
-   latest rate result is paced, and while the connection's previous header
-   is still in the release buffer. The rate table keeps the next pacing
-   time, which the release buffer writes as a header goes on the stream
-   (the time it was offered plus its interval), and a mark set from the
-   build of a header to its departure. A connection therefore has one
-   header in the release buffer at a time, and its T1 is exact when it is
-   built. A packet built while a pacing time is pending goes through the
-   release buffer even when the connection is no longer paced.
+   connection's pacing time is more than 128 ns ahead, whether or not its
+   latest rate result is paced. The rate table keeps the next pacing time.
+   The build of a held header writes its T1 plus its interval there, and the
+   departure of a connection's last header in the release buffer overwrites
+   that with the time it was offered plus its interval. A connection can
+   therefore be decided again while its previous header still waits, and
+   the release buffer keeps the two an interval apart. The T1 of such a
+   header is the previous T1 plus the interval, so it is early by as much as
+   the previous header left late, and the descriptor holds the same T1. A packet built while
+   a pacing time is pending goes through the release buffer even when the
+   connection is no longer paced.
 
    A connection whose next pacing time lies more than three quarters of the
    calendar's horizon ahead is not put in the calendar, where no wake can

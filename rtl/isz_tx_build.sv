@@ -755,7 +755,7 @@ module isz_tx_build #(
   assign settle_release = !w_ack && !(w.send && w.paced);
   assign settle_arm = !w_ack && !w.arm;
 
-  // Mark the connection until its header leaves the release buffer
+  // Name the connection of a held header, whose next pacing time the rate table stores
   assign enter_valid = build_take && !req.ack && d.send && d.paced;
   assign enter_conn = req.conn;
 

@@ -36,7 +36,6 @@ module isz_tx_decide #(
     output isz_pkg::conn_t                               rate_read_conn,
     input  isz_tx_pkg::rate_t                            rate_read,
     input  isz_tx_pkg::pace_next_t                       pace_read,
-    input  logic                                         pace_waiting,
     input  logic                                         res_valid,
     input  isz_tx_pkg::rate_result_t                     res,
     output logic                                         mark_valid,
@@ -62,7 +61,8 @@ module isz_tx_decide #(
     output isz_pkg::itt_t                                build_rnr,
     output isz_pkg::itt_t                                build_candidate,
     output isz_pkg::ttt_t                                build_ttt,
-    output isz_pkg::desc_t                               build_desc
+    output isz_pkg::desc_t                               build_desc,
+    output isz_tx_pkg::pace_next_t                       build_pace
 );
 
   import isz_pkg::*;
@@ -404,9 +404,8 @@ module isz_tx_decide #(
                     (plan_ctx.snd.probe_pending && plan_ctx.snd.send_order.valid) || pull_data_ok ||
                     plan_ctx.txn.rnr_q.valid || pull_req_ok || push_ok;
 
-  // Hold data until the pacing time, also after a result that cleared paced. While the last
-  // paced header waits in the release buffer, the next pacing time is not known yet.
-  assign pace_hold = pace_waiting || (pace_current && pace_ahead > t1_t'(PACE_LEAD_NS));
+  // Hold data until the pacing time, also after a result that cleared paced
+  assign pace_hold = pace_current && pace_ahead > t1_t'(PACE_LEAD_NS);
 
   always_comb begin
     plan              = '0;
@@ -417,8 +416,7 @@ module isz_tx_decide #(
     plan.held         = plan.paced || pace_current;
     plan.release_time = pace_current ? plan_pace.due : now_low;
     plan.interval     = plan.paced ? plan_rate.interval : '0;
-    plan.distant      = pace_hold ? !pace_waiting && pace_current && pace_ahead > t1_t'(FAR_NS) :
-                                    plan.interval > pace_t'(FAR_NS);
+    plan.distant      = pace_hold ? pace_ahead > t1_t'(FAR_NS) : plan.interval > pace_t'(FAR_NS);
 
     if (plan_ack) begin
       // ACK class: owed NACKs, the NACK list, the ACK, then the query
@@ -651,6 +649,11 @@ module isz_tx_decide #(
   assign build_req.conn = slot_conn[build_index];
   assign build_req.ctx = build_ctx;
   assign build_req.plan = slot_plan[build_index];
+
+  // Next pacing time of a held send, early when its header leaves late
+  assign build_pace.gen = build_ctx.ctl.gen;
+  assign build_pace.due = slot_plan[build_index].release_time +
+                          t1_t'(slot_plan[build_index].interval);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) build_ptr <= '0;

@@ -33,6 +33,7 @@ module isz_tx_out (
     output isz_pkg::conn_t                depart_conn,
     output isz_pkg::gen_t                 depart_gen,
     output isz_pkg::t1_t                  depart_earliest,
+    output logic                          depart_last,
     output isz_pkg::conn_t                gap_conn,
     input  isz_tx_pkg::depart_t           gap
 );
@@ -101,6 +102,7 @@ module isz_tx_out (
       .depart_conn    (depart_conn),
       .depart_gen     (depart_gen),
       .depart_earliest(depart_earliest),
+      .depart_last    (depart_last),
       .gap_conn       (gap_conn),
       .gap            (gap)
   );

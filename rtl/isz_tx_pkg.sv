@@ -12,8 +12,8 @@ package isz_tx_pkg;
   localparam int MACRO_MIN_BITS = 1024;
 
   // Pacing margins in ns
-  localparam int PACE_LEAD_NS = 64;
-  localparam int SPLICE_LEAD_NS = 40;
+  localparam int PACE_LEAD_NS = 128;
+  localparam int SPLICE_LEAD_NS = 96;
 
   // A stored pacing time further ahead than this is left over from an
   // earlier rate and is replaced by the current time.

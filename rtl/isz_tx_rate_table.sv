@@ -15,15 +15,16 @@ module isz_tx_rate_table #(
     input  isz_pkg::conn_t           read_conn,
     output isz_tx_pkg::rate_t        read_rate,
     output isz_tx_pkg::pace_next_t   read_pace,
-    output logic                     read_waiting,
-    input  logic                     enter_valid,
-    input  isz_pkg::conn_t           enter_conn,
+    input  logic                     pace_write_valid,
+    input  isz_pkg::conn_t           pace_write_conn,
+    input  isz_tx_pkg::pace_next_t   pace_write,
     input  logic                     mark_valid,
     input  isz_pkg::conn_t           mark_conn,
     input  logic                     depart_valid,
     input  isz_pkg::conn_t           depart_conn,
     input  isz_pkg::gen_t            depart_gen,
     input  isz_pkg::t1_t             depart_earliest,
+    input  logic                     depart_last,
     input  isz_pkg::conn_t           gap_conn,
     output isz_tx_pkg::depart_t      gap,
     input  logic                     far_valid,
@@ -66,7 +67,27 @@ module isz_tx_rate_table #(
       .wdata(rate_init_done ? res.rate : '0)
   );
 
-  // Next pacing times, written as paced headers go on the stream
+  // Next pacing times. The build of a held header writes its T1 plus its interval, which is early
+  // when the header before it leaves late, and the departure of the last header of a connection
+  // in the release buffer writes the exact time. A build in the cycle of a departure takes the
+  // write port, and the departing connection keeps the earlier time.
+  logic       pace_we;
+  conn_t      pace_waddr;
+  pace_next_t pace_wdata;
+
+  always_comb begin
+    pace_we = !rate_init_done || pace_write_valid || (depart_valid && depart_last);
+    pace_waddr = pace_write_valid ? pace_write_conn : depart_conn;
+    pace_wdata = pace_write_valid ? pace_write : pace_next_t'{
+        gen: depart_gen,
+        due: depart_earliest
+    };
+    if (!rate_init_done) begin
+      pace_waddr = conn_t'(sweep_addr);
+      pace_wdata = '0;
+    end
+  end
+
   isz_ram_1r1w #(
       .DEPTH(CONNS),
       .WIDTH($bits(pace_next_t))
@@ -75,26 +96,10 @@ module isz_tx_rate_table #(
       .re   (read_valid),
       .raddr(read_conn[ADDR_W-1:0]),
       .rdata(read_pace),
-      .we   (!rate_init_done || depart_valid),
-      .waddr(rate_init_done ? depart_conn[ADDR_W-1:0] : sweep_addr[ADDR_W-1:0]),
-      .wdata(rate_init_done ? pace_next_t'{gen: depart_gen, due: depart_earliest} : '0)
+      .we   (pace_we),
+      .waddr(pace_waddr[ADDR_W-1:0]),
+      .wdata(pace_wdata)
   );
-
-  // Mark connections with a header in the release buffer, whose next pacing time is not known
-  // yet. A read in the cycle of the departure still sees the mark, because the pacing time is
-  // written at the end of that cycle.
-  logic [CONNS-1:0] waiting;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      waiting      <= '0;
-      read_waiting <= 1'b0;
-    end else begin
-      if (depart_valid) waiting[depart_conn[ADDR_W-1:0]] <= 1'b0;
-      if (enter_valid) waiting[enter_conn[ADDR_W-1:0]] <= 1'b1;
-      if (read_valid) read_waiting <= waiting[read_conn[ADDR_W-1:0]];
-    end
-  end
 
   // Earliest next departures, written as paced headers leave and read for
   // the head of the release buffer
@@ -229,12 +234,9 @@ module isz_tx_rate_table #(
   a_no_depart_during_sweep :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) depart_valid |-> rate_init_done);
 
-  a_no_enter_during_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) enter_valid |-> rate_init_done);
-
-  a_one_header_waiting :
+  a_no_pace_write_during_sweep :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      enter_valid |-> !waiting[enter_conn[ADDR_W-1:0]]);
+      pace_write_valid |-> rate_init_done);
 
   a_result_after_mark_wakes :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

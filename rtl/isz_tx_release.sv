@@ -15,6 +15,7 @@ module isz_tx_release (
     output isz_pkg::conn_t                          depart_conn,
     output isz_pkg::gen_t                           depart_gen,
     output isz_pkg::t1_t                            depart_earliest,
+    output logic                                    depart_last,
     output isz_pkg::conn_t                          gap_conn,
     input  isz_tx_pkg::depart_t                     gap
 );
@@ -109,6 +110,7 @@ module isz_tx_release (
   assign depart_earliest = now_low + t1_t'(depart_interval);
   assign depart_wait     = depart_earliest[WAIT_W-1:0];
   assign departing       = depart_valid ? slots_t'(1) << depart_slot : '0;
+  assign depart_last     = !slot_followed[depart_slot];
 
   // Find the youngest entry of the same connection, which the new one waits behind
   slots_t pred_hits;

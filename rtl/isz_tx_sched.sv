@@ -265,9 +265,9 @@ module isz_tx_sched #(
   conn_t      rate_read_conn;
   rate_t      rate_read;
   pace_next_t pace_read;
-  logic       pace_waiting;
-  logic       enter_valid;
-  conn_t      enter_conn;
+  logic       pace_write_valid;
+  conn_t      pace_write_conn;
+  pace_next_t pace_write;
   logic       far_valid;
   conn_t      far_conn;
   logic       mark_valid;
@@ -276,38 +276,41 @@ module isz_tx_sched #(
   conn_t      depart_conn;
   gen_t       depart_gen;
   t1_t        depart_earliest;
+  logic       depart_last;
+  logic       depart_alone;
   conn_t      gap_conn;
   depart_t    gap;
 
   isz_tx_rate_table #(
       .CFG(CFG)
   ) u_rate_table (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .rate_init_done (rate_init_done),
-      .res_valid      (res_valid && init_done),
-      .res            (result),
-      .read_valid     (rate_read_valid),
-      .read_conn      (rate_read_conn),
-      .read_rate      (rate_read),
-      .read_pace      (pace_read),
-      .read_waiting   (pace_waiting),
-      .enter_valid    (enter_valid),
-      .enter_conn     (enter_conn),
-      .mark_valid     (mark_valid),
-      .mark_conn      (mark_conn),
-      .depart_valid   (depart_valid),
-      .depart_conn    (depart_conn),
-      .depart_gen     (depart_gen),
-      .depart_earliest(depart_earliest),
-      .gap_conn       (gap_conn),
-      .gap            (gap),
-      .far_valid      (far_valid),
-      .far_conn       (far_conn),
-      .far_tick       (far_tick),
-      .wake_valid     (rate_wake_valid),
-      .wake_ready     (data_wake_ready),
-      .wake_conn      (rate_wake_conn)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rate_init_done  (rate_init_done),
+      .res_valid       (res_valid && init_done),
+      .res             (result),
+      .read_valid      (rate_read_valid),
+      .read_conn       (rate_read_conn),
+      .read_rate       (rate_read),
+      .read_pace       (pace_read),
+      .pace_write_valid(pace_write_valid),
+      .pace_write_conn (pace_write_conn),
+      .pace_write      (pace_write),
+      .mark_valid      (mark_valid),
+      .mark_conn       (mark_conn),
+      .depart_valid    (depart_valid),
+      .depart_conn     (depart_conn),
+      .depart_gen      (depart_gen),
+      .depart_earliest (depart_earliest),
+      .depart_last     (depart_alone),
+      .gap_conn        (gap_conn),
+      .gap             (gap),
+      .far_valid       (far_valid),
+      .far_conn        (far_conn),
+      .far_tick        (far_tick),
+      .wake_valid      (rate_wake_valid),
+      .wake_ready      (data_wake_ready),
+      .wake_conn       (rate_wake_conn)
   );
 
   // Event choice and pool reads
@@ -363,7 +366,6 @@ module isz_tx_sched #(
       .rate_read_conn  (rate_read_conn),
       .rate_read       (rate_read),
       .pace_read       (pace_read),
-      .pace_waiting    (pace_waiting),
       .res_valid       (res_valid && init_done),
       .res             (result),
       .mark_valid      (mark_valid),
@@ -389,7 +391,8 @@ module isz_tx_sched #(
       .build_rnr       (build_rnr),
       .build_candidate (build_candidate),
       .build_ttt       (build_ttt),
-      .build_desc      (build_desc)
+      .build_desc      (build_desc),
+      .build_pace      (pace_write)
   );
 
   // Header build and commit
@@ -457,8 +460,8 @@ module isz_tx_sched #(
       .settle_direct    (settle_direct),
       .settle_release   (settle_release),
       .settle_arm       (settle_arm),
-      .enter_valid      (enter_valid),
-      .enter_conn       (enter_conn),
+      .enter_valid      (pace_write_valid),
+      .enter_conn       (pace_write_conn),
       .far_valid        (far_valid),
       .far_conn         (far_conn),
       .rel_valid        (rel_valid),
@@ -501,6 +504,25 @@ module isz_tx_sched #(
   assign ttt_write_accept  = ttt_write_valid && ttt_req_ready;
   assign ttt_read_accept   = ttt_read_valid && !ttt_write_valid && ttt_req_ready;
 
+  // Track the held header between its build and its entry to the release buffer, so that the
+  // departure of the header before it does not overwrite the pacing time that its build wrote
+  logic  transit_valid;
+  conn_t transit_conn;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transit_valid <= 1'b0;
+      transit_conn  <= '0;
+    end else if (pace_write_valid) begin
+      transit_valid <= 1'b1;
+      transit_conn  <= pace_write_conn;
+    end else if (paced_valid) begin
+      transit_valid <= 1'b0;
+    end
+  end
+
+  assign depart_alone = depart_last && !(transit_valid && transit_conn == depart_conn);
+
   // Stamp the timer request as it is queued
   always_comb begin
     arm_stamped       = arm_entry;
@@ -538,6 +560,7 @@ module isz_tx_sched #(
       .depart_conn     (depart_conn),
       .depart_gen      (depart_gen),
       .depart_earliest (depart_earliest),
+      .depart_last     (depart_last),
       .gap_conn        (gap_conn),
       .gap             (gap)
   );
@@ -568,6 +591,10 @@ module isz_tx_sched #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) desc_rsp_valid |-> $past(
       desc_read_accept, 2
   ));
+
+  a_one_header_in_transit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pace_write_valid |-> !transit_valid || paced_valid);
 
   a_release_follows_grant :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) acq_valid |-> init_done);
