@@ -437,16 +437,18 @@ Transmit event (``isz_tx_sched``)
 
    A data event with something to send waits in the calendar while the
    connection's pacing time is more than 128 ns ahead, whether or not its
-   latest rate result is paced. The rate table keeps the next pacing time.
-   The build of a held header writes its T1 plus its interval there, and the
-   departure of a connection's last header in the release buffer overwrites
-   that with the time it was offered plus its interval. A connection can
-   therefore be decided again while its previous header still waits, and
-   the release buffer keeps the two an interval apart. The T1 of such a
-   header is the previous T1 plus the interval, so it is early by as much as
-   the previous header left late, and the descriptor holds the same T1. A packet built while
-   a pacing time is pending goes through the release buffer even when the
-   connection is no longer paced.
+   latest rate result is paced. The calendar hands each slot to the ready
+   list 96 ns before the slot starts, which leaves room for the wait at the
+   ready list and at the context lock. The rate table keeps the next pacing
+   time. The build of a held header writes its T1 plus its interval there,
+   and the departure of a connection's last header in the release buffer
+   overwrites that with the time it was offered plus its interval. A
+   connection can therefore be decided again while its previous header
+   still waits, and the release buffer keeps the two an interval apart. The
+   T1 of such a header is the previous T1 plus the interval, so it is early
+   by as much as the previous header left late, and the descriptor holds the
+   same T1. A packet built while a pacing time is pending goes through the
+   release buffer even when the connection is no longer paced.
 
    A connection whose next pacing time lies more than three quarters of the
    calendar's horizon ahead is not put in the calendar, where no wake can
