@@ -868,8 +868,6 @@ KNOWN_ISSUES = {
     "test_pacing_setup_in_horizon": "the first push of the new set-up leaves 15.2, 9.7 and 10.4 us "
                                     "after it was taken, within 25 ns of the old pacing time, for "
                                     "intervals of 16.0, 10.5 and 11.2 us",
-    "test_pacing_lateness_at_load": "97.74 % of 1,772 paced pushes within 64 ns of their pacing "
-                                    "time (median 19 ns, p99 98 ns late), none early",
 }
 
 
