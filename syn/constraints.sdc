@@ -2,7 +2,11 @@
 
 set clk_period 2500
 set io_max_delay 500
-set io_in_min_delay 50
+
+# Inputs come from flops of neighbouring units on the same clock tree. The earliest
+# input counts their clock-to-output time (50 ps) and the least insertion delay of
+# that tree at the BC corner (100 ps), which the clock of the launching flop has too.
+set io_in_min_delay 150
 
 # Neighbour's hold time on every output, with no wire or logic after the port
 set io_out_hold 50
