@@ -145,7 +145,7 @@ marked test whose harness does not build or whose simulation crashes still fails
 | pacing rules | A connection whose pacing time is less than 24.576 us ahead waits in its calendar slot and ignores wakes, so after a teardown and a new set-up within one interval its first push waits for that slot. The mark of a header in the release buffer does not check the generation, so the data of a new set-up can wait about 100 ns for an old header. Connections paced beyond the calendar are woken by a sweep every 16.384 us, whose load was not measured. The two per-connection flag arrays that this added to the rate table (2,048 bits each at 2,048 connections) are flops, against the rule that an indexed array over 1,024 bits sits in a RAM macro, and have not been synthesized. The far mark changes the scheduler's design and has not had a design review. |
 | tags and counters | After power-up the TTT tag RAM holds unknown values and the init sweep steps them, so a gate-level run from X would deliver unknown tags, and a netlist test that answers deliveries needs that RAM preloaded. A drop or stale-timer event that the counter carry holds back can land a few cycles after a counter clear. When the NACK list empties between a NACK query and its answer, `NK_NONE_PENDING` is sent with no ACK owed for it. A NACK that arrives while an ACK sample waits for its retriggered rate event turns the stored sample into a NACK sample, so the increase of that ACK is lost. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver, 282 of them in the last synthesis of the 256-connection build (Synthesis, Transport after grant passing, the probe and the release buffer). With those drivers disabled its worst slack is +47.64 ps, with no failing endpoint. That run left out the 2,048-connection build, which was not synthesized again. Hold, the BC corner and placed timing have not run on the transport. |
-| layout | `make pnr` passes for the timer wheel only (see `syn/README.rst`), with every net routed, no DRC violation, setup slack +479.28 ps at WC and +1,476.99 ps at BC, and hold slack +78.51 and +31.20 ps. The descriptor pool fails in the clock-tree step, where hold repair reaches its buffer limit with a worst hold slack of -283.59 ps on a register that takes write data straight from the ports. The rate-update engine is routed with no DRC violation and misses setup at WC by 8.49 ps, on a path from the event input whose hold buffers took its margin (hold slack +55.89 ps at WC and +22.36 ps at BC). The registers fail global routing from local congestion, and the rate port was stopped in the detailed router. The scheduler and context store have not run, nor have loss recovery, the ITT and TTT pools and the timer request merge, which joined the list later. The receive processor and the transaction sublayer (about 56,400 and 57,200 standard cells) are not laid out, because they are over the 40,000 cells that a layout takes here and have no smaller build or split. Each unit is laid out with its inputs 50 ps after an ideal clock edge, while its clock tree delays its flops by 100 to 360 ps, so a unit that registers its inputs without logic in front needs hold buffers on every input bit. That is why the descriptor pool fails, and the ITT and TTT pools are likely to fail the same way. The scheduler and the context store stay in the list, although both are over 40,000 cells. |
+| layout | `make pnr` passes for the timer wheel, the timer request merge, the descriptor pool and the rate-update engine (see `syn/README.rst`), each with every net routed, no DRC violation and no negative setup or hold slack at WC or BC. The last three ran with inputs budgeted 150 ps after the clock edge, which counts the insertion delay of the launching flop's clock. The timer wheel ran with the earlier 50 ps. Even so, the descriptor pool needs 10,975 hold buffers in 18,472 cells, because its bypass register takes write data straight from the ports. The registers fail global routing from local congestion, and the rate port was stopped in the detailed router, both with the 50 ps budget. The ITT and TTT pools and loss recovery have not been laid out, nor have the scheduler and the context store, which stay in the list although both are over 40,000 cells. The receive processor and the transaction sublayer (about 56,400 and 57,200 standard cells) are not laid out, because they are over the 40,000 cells that a layout takes here and have no smaller build or split. |
 | netlist test | Not built. No target simulates the synthesized 256-connection netlist, so it has not passed a top-level test, and no run from X in Icarus has checked that it leaves reset with every control output known. `make netlist` is the target that will run both. |
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot, with re-arms at about one per 4 cycles. At 2,944 in a level-1 slot the cascade falls behind (329 ns late). Its SRAM is about 0.78 Mbit against the plan's 0.6. |
 | grant order | Grants to the transmit port pass its older acquires of held connections and carry the lock slot (finding 2 of the review of the area change, `grant_passes_held` in `dv/unit/ctx_store`). The other five ports still grant in their request order, because the receive processor and the other clients take grants in slot order. The rate port acquires 6 cycles after a result arrives, a figure read from the RTL, and the gap between the wake and the transmit acquire was not measured. |
