@@ -104,7 +104,7 @@ configuration struct.
 | The same with one other connection pair busy: window, in flight, cwnd cases | 40 | up to 129, 79 and 132 | `make test` (dv/top/test_targets.py) |
 | Pull data through the receive processor | one per cycle at peak | 64 in 64 cycles | `make test` (dv/unit/rx_proc) |
 | Standard cells of the 256-connection build | 400,000, and 60,000 per unit | about 350,400 and 990 macros (context store 62,186, scheduler 59,436 synthesized on its own, transaction sublayer 57,151, receive processor 56,385, every other unit under 33,000) | `make synth` |
-| Layout of the 256-connection units | every net routed, no DRC violation, no negative slack at WC and BC | not met, see `syn/README.rst`. The timer wheel passes, with every net routed, no DRC violation and a worst slack of +31.20 ps (hold at BC). The descriptor pool fails hold repair in the clock-tree step, the registers fail global routing, the rate port did not finish routing, the other units in the list have not run, and the receive processor and transaction sublayer are not laid out. | `make pnr` |
+| Layout of the 256-connection units | every net routed, no DRC violation, no negative slack at WC and BC | not met, see `syn/README.rst`. Four units pass, with every net routed and no DRC violation: the timer wheel (worst slack +31.20 ps, hold at BC), the timer request merge (+35.92 ps, hold at BC), the descriptor pool (+33.10 ps, hold at BC) and the rate-update engine (+24.60 ps, hold at BC). The registers fail global routing, the rate port did not finish routing, the other units in the list have not run, and the receive processor and transaction sublayer are not laid out. | `make pnr` |
 | Protocol model, one connection, 3 transactions, windows of 4, 2 faults | no error, no deadlock | 2,533,662 states, 82 s | `make model` |
 | Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port, a passing port and views, 3 acquires per run | no error, bounded grant | 1,566,330 states, 20 s on a loaded machine, every grant within 15 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs | `make formal` |
