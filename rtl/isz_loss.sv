@@ -419,7 +419,6 @@ module isz_loss #(
   logic                             scan_end;
   logic                             scan_done;
   logic                             scan_linking;
-  logic                             scan_freed;
   logic                             scan_start;
   logic                             scan_go;
   logic                             scan_free;
@@ -432,7 +431,7 @@ module isz_loss #(
   pidx_t                            scan_ttt_idx;
 
   // Newest PSN the peer reports received in each window, and one past it. Two stages, because
-  // the tail is read no earlier than the fourth cycle of a walk.
+  // the walk decides its first descriptor no earlier than the fourth cycle.
   localparam int DATA_HIGH_W = $clog2(DATA_WIN);
   localparam int REQ_HIGH_W = $clog2(REQ_WIN);
 
@@ -505,12 +504,23 @@ module isz_loss #(
   assign retx_free = retx_go && retx_received;
   assign retx_done = retx_last || retx_count == 4'(MAX_STEPS);
 
-  // Step past a kept head only while it left no later than the newest echo, because nothing sent
-  // after that can have been reported. A held copy carries its hold end. A NACK's receipt moves
-  // no echo, so a walk that carries a receipt steps past every kept one.
+  // Step past a kept descriptor while something behind it may have been reported. That holds
+  // for one sent no later than the newest echo, and for one below the newest PSN reported in its
+  // window, because first copies leave in PSN order and an ACK lost before it may have carried
+  // that echo. It holds as well while the other window reports a PSN past a hole, because that
+  // PSN may lie behind. A held copy carries its hold end. A NACK's receipt moves no echo, so a
+  // walk that carries a receipt steps past every kept one.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic pass_kept(desc_t entry);
+    return entry.dyn.order_hold || evt.note.receipt.valid ||
+        (sampled && t1_before_eq(entry.dyn.send_t1, work.snd.rack_t1)) ||
+        later_reported(entry.st.psn, entry.st.req_window) ||
+        (entry.st.req_window ? data_any : req_any);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   assign scan_start = stopped && cur_idx != work.snd.send_order.tail &&
-      steps != 4'(MAX_STEPS) && (cur.dyn.order_hold || evt.note.receipt.valid ||
-      (sampled && t1_before_eq(cur.dyn.send_t1, work.snd.rack_t1)));
+      steps != 4'(MAX_STEPS) && pass_kept(cur);
   assign scan_go = state == S_SCAN && scan_step == R_DECIDE && ops_done &&
       (!scan_received || free_room);
   assign scan_free = scan_go && scan_received;
@@ -708,7 +718,6 @@ module isz_loss #(
       scan_step     <= R_READ;
       scan_done     <= 1'b0;
       scan_linking  <= 1'b0;
-      scan_freed    <= 1'b0;
       scan_anchor   <= 1'b0;
       scan_ran      <= 1'b0;
       scan_cut      <= 1'b0;
@@ -761,7 +770,6 @@ module isz_loss #(
         retx_prev_valid <= 1'b0;
         scan_step <= R_READ;
         scan_linking <= 1'b0;
-        scan_freed <= 1'b0;
         scan_anchor <= 1'b0;
         scan_ran <= 1'b0;
         scan_cut <= 1'b0;
@@ -927,8 +935,8 @@ module isz_loss #(
           end
 
           // Step on behind the kept head, unlinking each descriptor the peer reports received. A
-          // walk that runs out of steps here after freeing anything re-queues itself, so every
-          // re-queued walk has shortened the list. One with a receipt resumes from its cursor.
+          // walk that runs out of steps here re-queues itself to resume from its cursor, so every
+          // re-queued walk reads descriptors that no walk of its chain has read.
           S_SCAN: begin
             case (scan_step)
               R_READ: if (desc_req_ready) scan_step <= R_WAIT;
@@ -938,16 +946,14 @@ module isz_loss #(
                   steps       <= steps + 1'b1;
                   scan_done   <= scan_end;
                   scan_anchor <= 1'b0;
-                  // Go on only after a walk that freed or moved a descriptor, or that carries a
-                  // receipt, so that a run of packets still in flight is not read again and again
-                  if (steps == 4'(MAX_STEPS - 1) && !scan_last && (scan_received || scan_onward) &&
-                      (progress || moved || scan_freed || scan_received ||
-                       evt.note.receipt.valid)) begin
+                  // Go on from the cursor in a re-queued walk while the scan may still find a
+                  // reported descriptor
+                  if (steps == 4'(MAX_STEPS - 1) && !scan_last &&
+                      (scan_received || scan_onward)) begin
                     more     <= 1'b1;
                     scan_cut <= 1'b1;
                   end
                   if (scan_received) begin
-                    scan_freed    <= 1'b1;
                     scan_linking  <= 1'b1;
                     todo.ttt_read <= scan_pull;
                   end
@@ -1089,9 +1095,7 @@ module isz_loss #(
         // The cursor that a resumed walk starts from is kept, whatever the peer reports now
         if (scan_step == R_WAIT && desc_rsp_valid) begin
           scan_received <= !scan_anchor && judge_received;
-          scan_onward   <= scan_anchor || desc_rsp_rdata.dyn.order_hold ||
-              evt.note.receipt.valid ||
-              (sampled && t1_before_eq(desc_rsp_rdata.dyn.send_t1, work.snd.rack_t1));
+          scan_onward   <= scan_anchor || pass_kept(desc_rsp_rdata);
           scan_pull     <= desc_rsp_rdata.st.ptype == PT_PULL_DATA &&
               32'(desc_rsp_rdata.st.ttt_idx) < POOL_DEPTH;
           scan_ttt_idx  <= desc_rsp_rdata.st.ttt_idx;
@@ -1264,9 +1268,7 @@ module isz_loss #(
   assign requeue_push    = rel_valid && active && more;
   assign requeue_in.conn = evt.conn;
   assign requeue_in.fire = 1'b0;
-  // Resume from the cursor only for a receipt, whose retry may lie past any number of kept
-  // descriptors. Resumed walks in every ACK's follow-up slowed a full-window sender.
-  assign requeue_in.resume = (scan_cut && evt.note.receipt.valid) || (evt.resume && !scan_ran);
+  assign requeue_in.resume = scan_cut || (evt.resume && !scan_ran);
   // Keep the walk's receipt, whose retry may lie in the part left to walk
   always_comb begin
     requeue_in.note         = '0;

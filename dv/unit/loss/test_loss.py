@@ -480,7 +480,7 @@ async def loss_tail_probe(dut):
     arm = tb.out["arm"][-1]
     assert arm["cancel"] == 0 and abs(arm["deadline"] - deadline_of(sample_end + pto)) < 50
 
-    cocotb.log.info("a tail the peer reports received is not probed")
+    cocotb.log.info("a tail the peer reports received is freed and not probed")
     tb.set_ctx(1, peer=dict(rcv_bitmap=0b100))
     tb.follow_up(1)
     await tb.settle()
@@ -493,6 +493,7 @@ async def loss_tail_probe(dut):
     tb.fire(1)
     await tb.settle()
     assert tb.get_ctx(1)["snd"]["probe_pending"] == 0 and len(tb.out["wake"]) == wakes
+    assert tb.desc_freed == [idxs[2]]
     tb.set_ctx(1, peer=dict(rcv_bitmap=0))
 
     cocotb.log.info("an ACK that empties the list drops a pending probe")
@@ -501,7 +502,7 @@ async def loss_tail_probe(dut):
     await tb.settle()
     ctx = tb.get_ctx(1)
     assert ctx["snd"]["send_order"]["valid"] == 0 and ctx["snd"]["probe_pending"] == 0
-    assert tb.desc_freed == idxs
+    assert tb.desc_freed == [idxs[2], idxs[0], idxs[1]]
 
 
 @cocotb.test()
@@ -789,17 +790,27 @@ async def loss_free_behind_kept_head(dut):
     assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[0], idxs[2]]
     assert ctx["snd"]["send_order"]["tail"] == idxs[2]
 
-    cocotb.log.info("nothing sent after the newest reported packet is read")
+    cocotb.log.info("nothing behind a head sent after the newest echo is read while no later PSN "
+                    "is reported")
     tb.desc_freed.clear()
-    reads = len(tb.desc.writes)
+    writes = len(tb.desc.writes)
     active(tb, 3, srtt=1000, rack_t1=t1 - 10, rack_rtt=100)
     idxs = tb.send_list(3, [dict(st=dict(conn=3, psn=20 + p), dyn=dict(send_t1=t1 + p))
                             for p in range(3)], first=12)
-    tb.set_ctx(3, peer=dict(rcv_base=20, ack_base=20, rcv_bitmap=0b100))
+    tb.set_ctx(3, peer=dict(rcv_base=20, ack_base=20, rcv_bitmap=0))
     tb.follow_up(3)
     await tb.settle()
-    assert tb.desc_freed == [] and len(tb.desc.writes) == reads
+    assert tb.desc_freed == [] and len(tb.desc.writes) == writes
     assert list_order(tb, tb.get_ctx(3)["snd"]["send_order"]) == idxs
+
+    cocotb.log.info("a later PSN reported behind that head is freed, whatever the echo")
+    tb.set_ctx(3, peer=dict(rcv_bitmap=0b100))
+    tb.follow_up(3)
+    await tb.settle()
+    ctx = tb.get_ctx(3)
+    assert tb.desc_freed == [idxs[2]]
+    assert list_order(tb, ctx["snd"]["send_order"]) == idxs[:2]
+    assert ctx["snd"]["send_order"]["tail"] == idxs[1]
 
 
 @cocotb.test()
@@ -822,7 +833,8 @@ async def loss_free_behind_request(dut):
     assert ctx["snd"]["send_order"] == dict(head=idxs[0], tail=idxs[0], valid=1)
     assert len(tb.cw_calls) == 2
 
-    cocotb.log.info("eight held copies leave a walk without a free, and it is not re-queued")
+    cocotb.log.info("a push reported behind eight held copies is freed by a walk that resumes "
+                    "from the cursor")
     tb.desc_freed.clear()
     calls = len(tb.cw_calls)
     active(tb, 2, srtt=1000, rack_t1=t1 + 20, rack_rtt=100)
@@ -833,8 +845,10 @@ async def loss_free_behind_request(dut):
     tb.set_ctx(2, peer=dict(rcv_base=0, ack_base=0, rcv_bitmap=1 << 8))
     tb.follow_up(2)
     await tb.settle()
-    assert tb.desc_freed == [] and len(tb.cw_calls) == calls + 1
-    assert list_order(tb, tb.get_ctx(2)["snd"]["send_order"]) == idxs
+    ctx = tb.get_ctx(2)
+    assert tb.desc_freed == [idxs[8]] and len(tb.cw_calls) == calls + 2
+    assert list_order(tb, ctx["snd"]["send_order"]) == idxs[:8]
+    assert ctx["snd"]["scan_valid"] == 0
 
 
 @cocotb.test()
@@ -1093,6 +1107,61 @@ async def loss_scan_resume(dut):
     assert tb.desc_freed == [idxs[0], idxs[3]]
     assert list_order(tb, ctx["snd"]["send_order"]) == idxs[1:3]
     assert ctx["snd"]["scan_valid"] == 0
+
+
+@cocotb.test()
+async def loss_free_far_behind_head(dut):
+    """Pushes reported received behind 24 unreported ones are freed by walks that resume from the
+    cursor, and a report whose echo is older than a kept push or pull request frees what lies
+    behind it."""
+    tb = LossHarness(dut, seed=23, conns=10, backpressure=0.2)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+
+    cocotb.log.info("eight pushes reported behind 24 unreported ones, echoing the newest")
+    calls = len(tb.cw_calls)
+    active(tb, 1, srtt=1000, rack_t1=t1 + 31, rack_rtt=100)
+    idxs = tb.send_list(1, [dict(st=dict(psn=p), dyn=dict(send_t1=t1 + p)) for p in range(32)])
+    tb.set_ctx(1, peer=dict(rcv_base=0, ack_base=0, rcv_bitmap=0xFF << 24))
+    tb.follow_up(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    cocotb.log.info("freed %s over %d walks", tb.desc_freed, len(tb.cw_calls) - calls)
+    assert tb.desc_freed == idxs[24:]
+    assert list_order(tb, ctx["snd"]["send_order"]) == idxs[:24]
+    assert len(tb.cw_calls) == calls + 5
+    assert ctx["snd"]["scan_valid"] == 0
+
+    cocotb.log.info("a report of B and D echoing B, after the ACK of D was lost")
+    tb.desc_freed.clear()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 2, srtt=1000, rack_t1=t1 + 1, rack_rtt=100)
+    idxs = tb.send_list(2, [dict(st=dict(conn=2, psn=40 + p), dyn=dict(send_t1=t1 + p))
+                            for p in range(4)], first=32)
+    tb.set_ctx(2, peer=dict(rcv_base=40, ack_base=40, rcv_bitmap=0b1010))
+    tb.follow_up(2)
+    await tb.settle()
+    ctx = tb.get_ctx(2)
+    assert tb.desc_freed == [idxs[1], idxs[3]]
+    assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[0], idxs[2]]
+    assert ctx["snd"]["retx"]["valid"] == 0
+
+    cocotb.log.info("a push reported past a hole behind a pull request sent after the echo")
+    tb.desc_freed.clear()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 3, srtt=1000, rack_t1=(t1 - 10) & 0xFFFFFFFF, rack_rtt=100)
+    idxs = tb.send_list(3, [
+        dict(st=dict(conn=3, psn=50), dyn=dict(send_t1=t1)),
+        dict(st=dict(conn=3, psn=5, ptype=E["PT_PULL_REQ"], req_window=1),
+             dyn=dict(send_t1=t1 + 1)),
+        dict(st=dict(conn=3, psn=51), dyn=dict(send_t1=t1 + 2)),
+    ], first=36)
+    tb.set_ctx(3, peer=dict(rcv_base=50, ack_base=50, rcv_bitmap=0b10, req_base=5, req_bitmap=0))
+    tb.follow_up(3)
+    await tb.settle()
+    ctx = tb.get_ctx(3)
+    assert tb.desc_freed == [idxs[2]]
+    assert list_order(tb, ctx["snd"]["send_order"]) == idxs[:2]
 
 
 @cocotb.test()
