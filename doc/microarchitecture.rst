@@ -542,28 +542,27 @@ ACK follow-up (``isz_loss``)
    entry, and links the last kept one past each run of freed ones with one
    write. When it frees the tail, the tail moves back to the last kept one
    instead. Lost descriptors there stay for the head walk. The walk goes
-   past a kept descriptor only while that one was sent no later than
-   ``rack_t1`` or is held by an order-wait NACK, because a packet sent after
-   the newest one the peer reported can only be reported through an earlier
-   copy. An in-order stream therefore reads nothing past its head. A NACK
-   moves no echo, so a walk that carries a receipt goes past every kept
-   descriptor.
+   past a kept descriptor while a later one may have been reported, that is
+   while the kept one was sent no later than ``rack_t1``, lies below the
+   newest PSN the peer reports in its window, is held by an order-wait
+   NACK, or the other window reports a PSN past a hole. The PSN tests cover
+   an ACK whose echo is older than its reports, which follows a lost ACK,
+   because the first copies of a window leave in PSN order. An in-order
+   stream therefore reads nothing past its head. A NACK moves no echo, so a
+   walk that carries a receipt goes past every kept descriptor.
 
    Both parts share the eight steps of one lock. A walk that runs out of
-   steps behind the head re-queues itself when it freed or moved a
-   descriptor, and reads the kept descriptors again from the head. A walk
-   that carries a receipt re-queues itself in any case, and leaves a cursor
-   at the last kept descriptor it read (``scan_valid`` and ``scan_from`` in
-   SND). The re-queued walk takes the head again and then goes on from the
-   cursor, which it reads as kept, so a receipt reaches its retry past any
-   number of kept descriptors at one walk per seven of them. A walk that a
-   follow-up or a fire starts scans from the head, because its peer state
-   may report descriptors ahead of the cursor. The head walk drops the
-   cursor when it pops the cursor's descriptor, and a scan leaves the cursor
-   set only when it ran out of steps. Without a receipt, a descriptor behind
-   more than seven kept ones is freed only once the head moves. Resuming
-   every follow-up from the cursor was tried, and it slowed a sender that
-   fills its window (see the known issues in the README).
+   steps behind the head where it would go on re-queues itself and leaves a
+   cursor at the last kept descriptor it read (``scan_valid`` and
+   ``scan_from`` in SND). The re-queued walk takes the head again and then
+   goes on from the cursor, which it reads as kept, so a report reaches
+   past any number of kept descriptors at one walk per six of them after
+   the first seven. A walk that a follow-up or a fire starts scans from the
+   head, because its peer state may report descriptors ahead of the cursor.
+   The head walk drops the cursor when it pops the cursor's descriptor, and
+   a scan leaves the cursor set only when it ran out of steps. A run of kept
+   descriptors that pass these tests, such as pull requests sent before the
+   newest echo, is therefore read again by every follow-up.
 
    Before the send-order walk, the unit steps along the retransmit list
    (up to eight entries) and frees each entry the peer reports received,

@@ -913,24 +913,7 @@ async def test_resync_behind_head(dut):
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues of the design, each with what it shows
-KNOWN_ISSUES = {
-    "test_many_unreported_ahead": "pushes reported received behind ten unreported ones keep their "
-        "descriptors until the head moves (DESC_LEVEL 1,004 against 1,014)",
-    "test_reported_between_holes": "the last of eight pushes reported received between unreported "
-        "ones keeps its descriptor (DESC_LEVEL 1,015 against 1,016)",
-    "test_mixed_reports": "descriptors reported received behind more than seven unreported ones "
-        "stay taken for some rounds (DESC_LEVEL 989 against 992 in round 4)",
-    "test_equal_base_reports_add_up": "pushes reported in parts behind unreported ones keep their "
-        "descriptors (DESC_LEVEL 984 against 1,004)",
-    "test_reclaim_behind_head": "ten pushes reported received behind ten unreported ones keep their "
-        "descriptors before the reclaim (DESC_LEVEL 994 against 1,014)",
-    "test_mixed_both_roles": "descriptors and TTT entries reported received behind unreported "
-        "packets stay taken for some rounds (DESC_LEVEL 995 against 998 in round 1)",
-    "test_report_echoing_older_push": "pushes reported received behind an unreported push sent "
-        "after the echoed T1 keep their descriptors (DESC_LEVEL 1,004 against 1,012)",
-    "test_pull_data_report_echoing_older": "pull data reported received behind unreported pull "
-        "data sent after the echoed T1 keeps its descriptor and TTT entry (1,017 against 1,020)",
-}
+KNOWN_ISSUES = {}
 
 
 def known(name):
