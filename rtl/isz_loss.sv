@@ -294,6 +294,7 @@ module isz_loss #(
 
   // Read-ahead of the next descriptor
   logic             fetch_pending;
+  logic             head_read;
   pidx_t            fetch_idx;
   logic             read_out;
   pidx_t            read_idx;
@@ -424,6 +425,8 @@ module isz_loss #(
   logic                             scan_free;
   logic                             scan_link_now;
   logic                             scan_fetch;
+  logic                             scan_read_ahead;
+  logic                             scan_ahead;
   logic                             scan_anchor;
   logic                             scan_pull;
   logic                             scan_ran;
@@ -431,7 +434,7 @@ module isz_loss #(
   pidx_t                            scan_ttt_idx;
 
   // Newest PSN the peer reports received in each window, and one past it. Two stages, because
-  // the walk decides its first descriptor no earlier than the fourth cycle.
+  // they are first used as the walk ends, no earlier than the fourth cycle after the load.
   localparam int DATA_HIGH_W = $clog2(DATA_WIN);
   localparam int REQ_HIGH_W = $clog2(REQ_WIN);
 
@@ -531,7 +534,14 @@ module isz_loss #(
   // needs no link, because the tail moves back. Otherwise read on in the decide cycle.
   assign scan_link_now = scan_go && (scan_received ? !scan_last && steps == 4'(MAX_STEPS - 1) :
       scan_linking);
-  assign scan_fetch = scan_go && !scan_link_now && !scan_end;
+  assign scan_fetch = scan_go && !scan_link_now && !scan_end && !scan_ahead;
+
+  // Read the next descriptor as the response arrives, outside a run of freed ones. The decision
+  // in the cycle after then never waits or links, so the response lands in R_WAIT. A scan that
+  // ends there leaves the read to S_TAIL, which drops it.
+  assign scan_read_ahead = state == S_SCAN && scan_step == R_WAIT && desc_rsp_valid &&
+      !scan_linking && ops_done && free_room && scan_idx != work.snd.send_order.tail &&
+      steps != 4'(MAX_STEPS - 1);
   assign decide = state == S_WALK && cur_valid && ops_done && !walk_end && free_room;
   // A copy refused for order is resent when its hold ends, and never found lost before
   assign hold_lost = !cur_received && cur.dyn.order_hold && cur_hold_over;
@@ -554,6 +564,10 @@ module isz_loss #(
       !work.snd.probe_pending && probe_due;
 
   always_ff @(posedge clk) hold_t1 <= now_t1 + t1_t'(params.rto_min_ns);
+
+  // Read the head as the event loads, when the walk goes straight to it
+  assign head_read = load && load_view.ctl.state == CONN_ACTIVE && !pend_evt.note.valid &&
+      !load_view.snd.retx.valid && load_view.snd.send_order.valid;
 
   // Read the next descriptor once the current one has a slot to land in. A read issued on the
   // cycle a response arrives needs the step before it finished, so the decision follows at once.
@@ -607,6 +621,11 @@ module isz_loss #(
       desc_req_mask[DESC_G_NEXT] = 1'b1;
       desc_req_wdata.next        = op_idx;
     end
+    if (head_read) begin
+      desc_req_valid = 1'b1;
+      desc_req_write = 1'b0;
+      desc_req_idx   = load_view.snd.send_order.head;
+    end
     if (state == S_NOTE) begin
       desc_req_valid            = note_step == 3'd2 || note_step == 3'd4;
       desc_req_write            = note_step == 3'd4;
@@ -629,10 +648,11 @@ module isz_loss #(
       desc_req_wdata.next        = retx_next;
     end
     if (state == S_SCAN) begin
-      desc_req_valid             = scan_step == R_READ || scan_step == R_LINK || scan_fetch;
+      desc_req_valid             = scan_step == R_READ || scan_step == R_LINK || scan_fetch ||
+          scan_read_ahead;
       desc_req_write             = scan_step == R_LINK;
       desc_req_idx               = scan_step == R_LINK ? scan_prev :
-          scan_step == R_DECIDE ? scan_next : scan_idx;
+          scan_step == R_DECIDE ? scan_next : scan_step == R_WAIT ? desc_rsp_rdata.next : scan_idx;
       desc_req_mask              = '0;
       desc_req_mask[DESC_G_NEXT] = scan_step == R_LINK;
       desc_req_wdata.next        = scan_idx;
@@ -721,6 +741,7 @@ module isz_loss #(
       scan_anchor   <= 1'b0;
       scan_ran      <= 1'b0;
       scan_cut      <= 1'b0;
+      scan_ahead    <= 1'b0;
       tail_read     <= 1'b0;
       tail_done     <= 1'b0;
       tail_issued   <= 1'b0;
@@ -754,7 +775,8 @@ module isz_loss #(
         // Take the next granted event, straight after a release
         active <= load_view.ctl.state == CONN_ACTIVE;
         steps <= '0;
-        issued <= '0;
+        issued <= head_read && desc_req_ready ? 4'd1 : 4'd0;
+        read_out <= head_read && desc_req_ready;
         progress <= 1'b0;
         moved <= 1'b0;
         stopped <= 1'b0;
@@ -773,8 +795,9 @@ module isz_loss #(
         scan_anchor <= 1'b0;
         scan_ran <= 1'b0;
         scan_cut <= 1'b0;
+        scan_ahead <= 1'b0;
         tail_done <= 1'b0;
-        fetch_pending <= load_view.snd.send_order.valid;
+        fetch_pending <= load_view.snd.send_order.valid && !(head_read && desc_req_ready);
         walk_end <= !load_view.snd.send_order.valid;
         state         <= load_view.ctl.state != CONN_ACTIVE ? S_RELEASE :
             pend_evt.note.valid ? S_NOTE : load_view.snd.retx.valid ? S_RETX : S_WALK;
@@ -940,7 +963,12 @@ module isz_loss #(
           S_SCAN: begin
             case (scan_step)
               R_READ: if (desc_req_ready) scan_step <= R_WAIT;
-              R_WAIT: if (desc_rsp_valid) scan_step <= R_DECIDE;
+              R_WAIT: begin
+                if (desc_rsp_valid) begin
+                  scan_step  <= R_DECIDE;
+                  scan_ahead <= scan_read_ahead && desc_req_ready;
+                end
+              end
               R_DECIDE: begin
                 if (scan_go) begin
                   steps       <= steps + 1'b1;
@@ -963,7 +991,7 @@ module isz_loss #(
                     tail_read <= cur_idx != work.snd.send_order.tail;
                     state     <= S_TAIL;
                   end else begin
-                    scan_step <= desc_req_ready ? R_WAIT : R_READ;
+                    scan_step <= scan_ahead || desc_req_ready ? R_WAIT : R_READ;
                   end
                 end
               end
@@ -985,8 +1013,10 @@ module isz_loss #(
           // Wait as well for the TTT free of pull data that the scan freed last
           S_TAIL: begin
             if (desc_req_valid && desc_req_ready) tail_issued <= 1'b1;
-            if (desc_rsp_valid) tail_done <= 1'b1;
-            if ((!tail_read || tail_done || desc_rsp_valid) && ops_done) state <= S_FINISH;
+            if (desc_rsp_valid) scan_ahead <= 1'b0;
+            if (desc_rsp_valid && !scan_ahead) tail_done <= 1'b1;
+            if ((!tail_read || tail_done || desc_rsp_valid) && !scan_ahead && ops_done)
+              state <= S_FINISH;
           end
 
           S_FINISH: begin
@@ -1013,6 +1043,7 @@ module isz_loss #(
       evt <= pend_evt;
       work <= load_view;
       fetch_idx <= load_view.snd.send_order.head;
+      read_idx <= load_view.snd.send_order.head;
       retx_idx <= load_view.snd.retx.head;
       rack_sum <= 25'(load_view.snd.rack_rtt) + 25'(params.reorder_window_ns);
       nack_age <= now_t1 - load_view.snd.last_ack_time;
@@ -1065,7 +1096,7 @@ module isz_loss #(
         if (!tail_read) begin
           tail_t1       <= cur.dyn.send_t1;
           tail_received <= tail_passed(cur);
-        end else if (desc_rsp_valid) begin
+        end else if (desc_rsp_valid && !scan_ahead) begin
           tail_t1       <= desc_rsp_rdata.dyn.send_t1;
           tail_received <= judge_received || tail_passed(desc_rsp_rdata);
         end
@@ -1393,7 +1424,11 @@ module isz_loss #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       desc_rsp_valid |-> read_out || (state == S_NOTE && note_step == 3'd3) ||
       (state == S_RETX && retx_step == R_WAIT) || (state == S_SCAN && scan_step == R_WAIT) ||
-      (state == S_TAIL && tail_issued));
+      (state == S_TAIL && (tail_issued || scan_ahead)));
+
+  a_read_ahead_decides :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      state == S_SCAN && scan_step == R_DECIDE && scan_ahead |-> scan_go && !scan_link_now);
 
   a_response_lands_free :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rsp_keep |-> !cur_valid);
