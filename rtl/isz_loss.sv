@@ -294,6 +294,7 @@ module isz_loss #(
 
   // Read-ahead of the next descriptor
   logic             fetch_pending;
+  logic             head_read;
   pidx_t            fetch_idx;
   logic             read_out;
   pidx_t            read_idx;
@@ -419,12 +420,13 @@ module isz_loss #(
   logic                             scan_end;
   logic                             scan_done;
   logic                             scan_linking;
-  logic                             scan_freed;
   logic                             scan_start;
   logic                             scan_go;
   logic                             scan_free;
   logic                             scan_link_now;
   logic                             scan_fetch;
+  logic                             scan_read_ahead;
+  logic                             scan_ahead;
   logic                             scan_anchor;
   logic                             scan_pull;
   logic                             scan_ran;
@@ -432,7 +434,7 @@ module isz_loss #(
   pidx_t                            scan_ttt_idx;
 
   // Newest PSN the peer reports received in each window, and one past it. Two stages, because
-  // the tail is read no earlier than the fourth cycle of a walk.
+  // they are first used as the walk ends, no earlier than the fourth cycle after the load.
   localparam int DATA_HIGH_W = $clog2(DATA_WIN);
   localparam int REQ_HIGH_W = $clog2(REQ_WIN);
 
@@ -505,12 +507,23 @@ module isz_loss #(
   assign retx_free = retx_go && retx_received;
   assign retx_done = retx_last || retx_count == 4'(MAX_STEPS);
 
-  // Step past a kept head only while it left no later than the newest echo, because nothing sent
-  // after that can have been reported. A held copy carries its hold end. A NACK's receipt moves
-  // no echo, so a walk that carries a receipt steps past every kept one.
+  // Step past a kept descriptor while something behind it may have been reported. That holds
+  // for one sent no later than the newest echo, and for one below the newest PSN reported in its
+  // window, because first copies leave in PSN order and an ACK lost before it may have carried
+  // that echo. It holds as well while the other window reports a PSN past a hole, because that
+  // PSN may lie behind. A held copy carries its hold end. A NACK's receipt moves no echo, so a
+  // walk that carries a receipt steps past every kept one.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic pass_kept(desc_t entry);
+    return entry.dyn.order_hold || evt.note.receipt.valid ||
+        (sampled && t1_before_eq(entry.dyn.send_t1, work.snd.rack_t1)) ||
+        later_reported(entry.st.psn, entry.st.req_window) ||
+        (entry.st.req_window ? data_any : req_any);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   assign scan_start = stopped && cur_idx != work.snd.send_order.tail &&
-      steps != 4'(MAX_STEPS) && (cur.dyn.order_hold || evt.note.receipt.valid ||
-      (sampled && t1_before_eq(cur.dyn.send_t1, work.snd.rack_t1)));
+      steps != 4'(MAX_STEPS) && pass_kept(cur);
   assign scan_go = state == S_SCAN && scan_step == R_DECIDE && ops_done &&
       (!scan_received || free_room);
   assign scan_free = scan_go && scan_received;
@@ -521,7 +534,14 @@ module isz_loss #(
   // needs no link, because the tail moves back. Otherwise read on in the decide cycle.
   assign scan_link_now = scan_go && (scan_received ? !scan_last && steps == 4'(MAX_STEPS - 1) :
       scan_linking);
-  assign scan_fetch = scan_go && !scan_link_now && !scan_end;
+  assign scan_fetch = scan_go && !scan_link_now && !scan_end && !scan_ahead;
+
+  // Read the next descriptor as the response arrives, outside a run of freed ones. The decision
+  // in the cycle after then never waits or links, so the response lands in R_WAIT. A scan that
+  // ends there leaves the read to S_TAIL, which drops it.
+  assign scan_read_ahead = state == S_SCAN && scan_step == R_WAIT && desc_rsp_valid &&
+      !scan_linking && ops_done && free_room && scan_idx != work.snd.send_order.tail &&
+      steps != 4'(MAX_STEPS - 1);
   assign decide = state == S_WALK && cur_valid && ops_done && !walk_end && free_room;
   // A copy refused for order is resent when its hold ends, and never found lost before
   assign hold_lost = !cur_received && cur.dyn.order_hold && cur_hold_over;
@@ -544,6 +564,10 @@ module isz_loss #(
       !work.snd.probe_pending && probe_due;
 
   always_ff @(posedge clk) hold_t1 <= now_t1 + t1_t'(params.rto_min_ns);
+
+  // Read the head as the event loads, when the walk goes straight to it
+  assign head_read = load && load_view.ctl.state == CONN_ACTIVE && !pend_evt.note.valid &&
+      !load_view.snd.retx.valid && load_view.snd.send_order.valid;
 
   // Read the next descriptor once the current one has a slot to land in. A read issued on the
   // cycle a response arrives needs the step before it finished, so the decision follows at once.
@@ -597,6 +621,11 @@ module isz_loss #(
       desc_req_mask[DESC_G_NEXT] = 1'b1;
       desc_req_wdata.next        = op_idx;
     end
+    if (head_read) begin
+      desc_req_valid = 1'b1;
+      desc_req_write = 1'b0;
+      desc_req_idx   = load_view.snd.send_order.head;
+    end
     if (state == S_NOTE) begin
       desc_req_valid            = note_step == 3'd2 || note_step == 3'd4;
       desc_req_write            = note_step == 3'd4;
@@ -619,10 +648,11 @@ module isz_loss #(
       desc_req_wdata.next        = retx_next;
     end
     if (state == S_SCAN) begin
-      desc_req_valid             = scan_step == R_READ || scan_step == R_LINK || scan_fetch;
+      desc_req_valid             = scan_step == R_READ || scan_step == R_LINK || scan_fetch ||
+          scan_read_ahead;
       desc_req_write             = scan_step == R_LINK;
       desc_req_idx               = scan_step == R_LINK ? scan_prev :
-          scan_step == R_DECIDE ? scan_next : scan_idx;
+          scan_step == R_DECIDE ? scan_next : scan_step == R_WAIT ? desc_rsp_rdata.next : scan_idx;
       desc_req_mask              = '0;
       desc_req_mask[DESC_G_NEXT] = scan_step == R_LINK;
       desc_req_wdata.next        = scan_idx;
@@ -708,10 +738,10 @@ module isz_loss #(
       scan_step     <= R_READ;
       scan_done     <= 1'b0;
       scan_linking  <= 1'b0;
-      scan_freed    <= 1'b0;
       scan_anchor   <= 1'b0;
       scan_ran      <= 1'b0;
       scan_cut      <= 1'b0;
+      scan_ahead    <= 1'b0;
       tail_read     <= 1'b0;
       tail_done     <= 1'b0;
       tail_issued   <= 1'b0;
@@ -745,7 +775,8 @@ module isz_loss #(
         // Take the next granted event, straight after a release
         active <= load_view.ctl.state == CONN_ACTIVE;
         steps <= '0;
-        issued <= '0;
+        issued <= head_read && desc_req_ready ? 4'd1 : 4'd0;
+        read_out <= head_read && desc_req_ready;
         progress <= 1'b0;
         moved <= 1'b0;
         stopped <= 1'b0;
@@ -761,12 +792,12 @@ module isz_loss #(
         retx_prev_valid <= 1'b0;
         scan_step <= R_READ;
         scan_linking <= 1'b0;
-        scan_freed <= 1'b0;
         scan_anchor <= 1'b0;
         scan_ran <= 1'b0;
         scan_cut <= 1'b0;
+        scan_ahead <= 1'b0;
         tail_done <= 1'b0;
-        fetch_pending <= load_view.snd.send_order.valid;
+        fetch_pending <= load_view.snd.send_order.valid && !(head_read && desc_req_ready);
         walk_end <= !load_view.snd.send_order.valid;
         state         <= load_view.ctl.state != CONN_ACTIVE ? S_RELEASE :
             pend_evt.note.valid ? S_NOTE : load_view.snd.retx.valid ? S_RETX : S_WALK;
@@ -927,27 +958,30 @@ module isz_loss #(
           end
 
           // Step on behind the kept head, unlinking each descriptor the peer reports received. A
-          // walk that runs out of steps here after freeing anything re-queues itself, so every
-          // re-queued walk has shortened the list. One with a receipt resumes from its cursor.
+          // walk that runs out of steps here re-queues itself to resume from its cursor, so every
+          // re-queued walk reads descriptors that no walk of its chain has read.
           S_SCAN: begin
             case (scan_step)
               R_READ: if (desc_req_ready) scan_step <= R_WAIT;
-              R_WAIT: if (desc_rsp_valid) scan_step <= R_DECIDE;
+              R_WAIT: begin
+                if (desc_rsp_valid) begin
+                  scan_step  <= R_DECIDE;
+                  scan_ahead <= scan_read_ahead && desc_req_ready;
+                end
+              end
               R_DECIDE: begin
                 if (scan_go) begin
                   steps       <= steps + 1'b1;
                   scan_done   <= scan_end;
                   scan_anchor <= 1'b0;
-                  // Go on only after a walk that freed or moved a descriptor, or that carries a
-                  // receipt, so that a run of packets still in flight is not read again and again
-                  if (steps == 4'(MAX_STEPS - 1) && !scan_last && (scan_received || scan_onward) &&
-                      (progress || moved || scan_freed || scan_received ||
-                       evt.note.receipt.valid)) begin
+                  // Go on from the cursor in a re-queued walk while the scan may still find a
+                  // reported descriptor
+                  if (steps == 4'(MAX_STEPS - 1) && !scan_last &&
+                      (scan_received || scan_onward)) begin
                     more     <= 1'b1;
                     scan_cut <= 1'b1;
                   end
                   if (scan_received) begin
-                    scan_freed    <= 1'b1;
                     scan_linking  <= 1'b1;
                     todo.ttt_read <= scan_pull;
                   end
@@ -957,7 +991,7 @@ module isz_loss #(
                     tail_read <= cur_idx != work.snd.send_order.tail;
                     state     <= S_TAIL;
                   end else begin
-                    scan_step <= desc_req_ready ? R_WAIT : R_READ;
+                    scan_step <= scan_ahead || desc_req_ready ? R_WAIT : R_READ;
                   end
                 end
               end
@@ -979,8 +1013,10 @@ module isz_loss #(
           // Wait as well for the TTT free of pull data that the scan freed last
           S_TAIL: begin
             if (desc_req_valid && desc_req_ready) tail_issued <= 1'b1;
-            if (desc_rsp_valid) tail_done <= 1'b1;
-            if ((!tail_read || tail_done || desc_rsp_valid) && ops_done) state <= S_FINISH;
+            if (desc_rsp_valid) scan_ahead <= 1'b0;
+            if (desc_rsp_valid && !scan_ahead) tail_done <= 1'b1;
+            if ((!tail_read || tail_done || desc_rsp_valid) && !scan_ahead && ops_done)
+              state <= S_FINISH;
           end
 
           S_FINISH: begin
@@ -1007,6 +1043,7 @@ module isz_loss #(
       evt <= pend_evt;
       work <= load_view;
       fetch_idx <= load_view.snd.send_order.head;
+      read_idx <= load_view.snd.send_order.head;
       retx_idx <= load_view.snd.retx.head;
       rack_sum <= 25'(load_view.snd.rack_rtt) + 25'(params.reorder_window_ns);
       nack_age <= now_t1 - load_view.snd.last_ack_time;
@@ -1059,7 +1096,7 @@ module isz_loss #(
         if (!tail_read) begin
           tail_t1       <= cur.dyn.send_t1;
           tail_received <= tail_passed(cur);
-        end else if (desc_rsp_valid) begin
+        end else if (desc_rsp_valid && !scan_ahead) begin
           tail_t1       <= desc_rsp_rdata.dyn.send_t1;
           tail_received <= judge_received || tail_passed(desc_rsp_rdata);
         end
@@ -1089,9 +1126,7 @@ module isz_loss #(
         // The cursor that a resumed walk starts from is kept, whatever the peer reports now
         if (scan_step == R_WAIT && desc_rsp_valid) begin
           scan_received <= !scan_anchor && judge_received;
-          scan_onward   <= scan_anchor || desc_rsp_rdata.dyn.order_hold ||
-              evt.note.receipt.valid ||
-              (sampled && t1_before_eq(desc_rsp_rdata.dyn.send_t1, work.snd.rack_t1));
+          scan_onward   <= scan_anchor || pass_kept(desc_rsp_rdata);
           scan_pull     <= desc_rsp_rdata.st.ptype == PT_PULL_DATA &&
               32'(desc_rsp_rdata.st.ttt_idx) < POOL_DEPTH;
           scan_ttt_idx  <= desc_rsp_rdata.st.ttt_idx;
@@ -1264,9 +1299,7 @@ module isz_loss #(
   assign requeue_push    = rel_valid && active && more;
   assign requeue_in.conn = evt.conn;
   assign requeue_in.fire = 1'b0;
-  // Resume from the cursor only for a receipt, whose retry may lie past any number of kept
-  // descriptors. Resumed walks in every ACK's follow-up slowed a full-window sender.
-  assign requeue_in.resume = (scan_cut && evt.note.receipt.valid) || (evt.resume && !scan_ran);
+  assign requeue_in.resume = scan_cut || (evt.resume && !scan_ran);
   // Keep the walk's receipt, whose retry may lie in the part left to walk
   always_comb begin
     requeue_in.note         = '0;
@@ -1391,7 +1424,11 @@ module isz_loss #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       desc_rsp_valid |-> read_out || (state == S_NOTE && note_step == 3'd3) ||
       (state == S_RETX && retx_step == R_WAIT) || (state == S_SCAN && scan_step == R_WAIT) ||
-      (state == S_TAIL && tail_issued));
+      (state == S_TAIL && (tail_issued || scan_ahead)));
+
+  a_read_ahead_decides :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      state == S_SCAN && scan_step == R_DECIDE && scan_ahead |-> scan_go && !scan_link_now);
 
   a_response_lands_free :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rsp_keep |-> !cur_valid);
