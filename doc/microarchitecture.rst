@@ -554,7 +554,9 @@ ACK follow-up (``isz_loss``)
    RECLAIMING and sends a reclaim request to ``isz_txn``, which bumps the
    generation when its walk starts.
 
-   From that kept head the walk steps on along the list, one read ahead. It
+   From that kept head the walk steps on along the list, one read ahead, so
+   a kept descriptor takes two cycles. A walk that goes straight to the
+   send-order list reads its head in the cycle it loads. The scan
    frees every descriptor the peer reports received, pull data with its TTT
    entry, and links the last kept one past each run of freed ones with one
    write. When it frees the tail, the tail moves back to the last kept one
