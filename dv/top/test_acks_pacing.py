@@ -461,6 +461,17 @@ async def paced_at_horizon(env, peer, conn, count):
     return result, paced
 
 
+async def tear_down_to_idle(env, conn):
+    """Tear a connection of u down and wait until it reads IDLE."""
+    env.model.tearing_down("u", conn)
+    await env.regs["u"].tear_down(conn)
+    start_cycle = env.loop.cycle
+    while (await env.regs["u"].read_connection(conn))["state"] != lay.CONN_IDLE:
+        env.model.require(env.loop.cycle - start_cycle < 40_000, f"connection {conn} never IDLE")
+        await ClockCycles(env.dut.clk, 20)
+    env.model.tear_down("u", conn)
+
+
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_pacing_new_incarnation(dut):
     """A connection torn down while paced beyond the horizon sends at once after a new set-up."""
@@ -471,13 +482,7 @@ async def test_pacing_new_incarnation(dut):
     await ClockCycles(env.dut.clk, 200)
 
     # Tear down with the third push waiting for its pacing time
-    env.model.tearing_down("u", conn)
-    await env.regs["u"].tear_down(conn)
-    start_cycle = env.loop.cycle
-    while (await env.regs["u"].read_connection(conn))["state"] != lay.CONN_IDLE:
-        env.model.require(env.loop.cycle - start_cycle < 40_000, f"connection {conn} never IDLE")
-        await ClockCycles(env.dut.clk, 20)
-    env.model.tear_down("u", conn)
+    await tear_down_to_idle(env, conn)
     cocotb.log.info("connection %d IDLE at cycle %d", conn, env.loop.cycle)
 
     # Set up again with a window of 128 packets and push at once
@@ -556,13 +561,7 @@ async def paced_then_torn_down(env, peer, conn, rtt_ns, count):
     await ClockCycles(env.dut.clk, 200)
 
     # Tear down with the third push waiting for its pacing time
-    env.model.tearing_down("u", conn)
-    await env.regs["u"].tear_down(conn)
-    start_cycle = env.loop.cycle
-    while (await env.regs["u"].read_connection(conn))["state"] != lay.CONN_IDLE:
-        env.model.require(env.loop.cycle - start_cycle < 40_000, f"connection {conn} never IDLE")
-        await ClockCycles(env.dut.clk, 20)
-    env.model.tear_down("u", conn)
+    await tear_down_to_idle(env, conn)
     cocotb.log.info("connection %d IDLE at cycle %d, %d ns before the old pacing time", conn,
                     env.loop.cycle, paced.offer_ns + result.pace - env.loop.now_ns())
     return result, paced

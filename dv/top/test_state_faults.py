@@ -23,7 +23,7 @@ from env.bench import FLAG_DLV_VALID, FLAG_RSP_READY  # noqa: E402
 from env.harness import known_issue, run_harness  # noqa: E402
 from env.regbus import OKAY  # noqa: E402
 from test_acks_pacing import (ONE_PACKET, acks_of, connect, finish, sent_of, start,  # noqa: E402
-                              wait_until)
+                              tear_down_to_idle, wait_until)
 from test_hazard import Schedule  # noqa: E402
 from test_lossy import answer_rnr  # noqa: E402
 from test_top import CFG  # noqa: E402
@@ -453,13 +453,7 @@ async def test_walk_pull_length(dut):
                     "was acknowledged")
 
     # Tear the connection down
-    env.model.tearing_down("u", conn)
-    await env.regs["u"].tear_down(conn)
-    start_cycle = env.loop.cycle
-    while (await env.regs["u"].read_connection(conn))["state"] != lay.CONN_IDLE:
-        env.model.require(env.loop.cycle - start_cycle < 40_000, f"connection {conn} never IDLE")
-        await ClockCycles(env.dut.clk, 20)
-    env.model.tear_down("u", conn)
+    await tear_down_to_idle(env, conn)
     await wait_until(env, lambda: all(t.completion is not None for t in txns), 2000,
                      "the walk's completions")
     for txn in txns:
