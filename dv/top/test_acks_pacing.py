@@ -44,8 +44,14 @@ HORIZON_NS = 1024 * 32
 # A pacing time at most this far ahead keeps its connection in the calendar
 QUEUE_HORIZON_NS = 24_576
 
-# Time after a request is taken within which an unpaced connection sends it
+# Time within which a push of a new set-up leaves once it may
 SETUP_SEND_NS = 3000
+
+# A push this near an old incarnation's pacing time counts as sent at it, four calendar slots
+NEAR_OLD_DUE_NS = 4 * 32
+
+# Cycles from an ACK on rx_tdata to a transmit decision that uses its rate result
+ACK_DECISION_CYCLES = 40
 
 # Time from a header's first offer on tx_tdata within which the ACK it carries must be built
 BUILD_SLACK_NS = 40
@@ -536,19 +542,20 @@ async def test_pacing_window_lifted(dut):
     await finish(env, peer)
 
 
-async def paced_then_torn_down(env, peer, conn, rtt_ns, count):
+async def paced_then_torn_down(env, peer, conn, rtt_ns, count, limit_cycles=4000):
     """Pace a connection by one ACK rtt_ns after its first push, then tear it down after its
     first paced push. Returns the result and the paced push."""
     cwnd = ONE_PACKET // 16
+    since = len(peer.acks)
     for index in range(count):
         env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xE000 + index)
     peer.on_push = lambda packet: (peer.acknowledge_at(packet, rtt_ns) if packet.header.psn == 0
                                    else None)
 
     # Take the interval from the first ACK
-    await wait_until(env, lambda: any(a.header.dst_conn == conn for a, _, _ in peer.acks), 4000,
-                     f"the first ACK of connection {conn}")
-    rx_ns = next(rx for a, rx, _ in peer.acks if a.header.dst_conn == conn)
+    await wait_until(env, lambda: any(a.header.dst_conn == conn for a, _, _ in peer.acks[since:]),
+                     limit_cycles, f"the first ACK of connection {conn}")
+    rx_ns = next(rx for a, rx, _ in peer.acks[since:] if a.header.dst_conn == conn)
     result = first_result(peer.pushes[0], rx_ns, cwnd)
     cocotb.log.info("connection %d: first ACK received at %d ns, RTT %d ns, paced %d, interval "
                     "%d ns", conn, rx_ns, result.state.rtt, result.paced, result.pace)
@@ -609,6 +616,197 @@ async def test_pacing_setup_in_horizon(dut):
         await wait_until(env, lambda: not [t for t in env.model.open_transactions()
                                            if t.inst == "u" and t.conn == conn], 40_000,
                          f"the completions of connection {conn}", step=100)
+    await finish(env, peer)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_pacing_setup_paced_again(dut):
+    """A connection set up again within its old wait and paced anew keeps its new pacing times."""
+    conn, peer_id = 29, 0x1EE
+    cwnd = ONE_PACKET // 16
+    count = 6
+    env, peer = await start(dut, 3106, conn, peer_id, cwnd=cwnd, params=STILL)
+    OfferWatch(env)
+    old, paced = await paced_then_torn_down(env, peer, conn, 1000, 4)
+    old_due = paced.offer_ns + old.pace
+
+    # Set up again with the same window and pace by a round trip of 250 ns
+    peer.restart()
+    since = len(peer.acks)
+    peer.on_push = lambda packet: peer.acknowledge_at(packet, 250)
+    await connect(env, conn, peer_id, False, cwnd=cwnd)
+    setup_ns = env.loop.now_ns()
+    env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xF100)
+    await wait_until(env, lambda: len(peer.acks) > since, 40_000, "the first ACK of the new set-up",
+                     step=1)
+    _, rx_ns, _ = peer.acks[since]
+    result = first_result(peer.pushes[0], rx_ns, cwnd)
+    cocotb.log.info("new set-up %d ns before the old pacing time, first ACK received %d ns after "
+                    "it: RTT %d ns, paced %d, interval %d ns against the old %d ns",
+                    old_due - setup_ns, rx_ns - setup_ns, result.state.rtt, result.paced,
+                    result.pace, old.pace)
+    env.model.require(result.paced and result.pace < old.pace, f"interval {result.pace} ns, "
+                      f"expected one shorter than the old {old.pace} ns")
+
+    # Queue the later pushes once the rate result is in, so the first of them is the first paced
+    # push. A push that already waits when the ACK is taken can leave unpaced under the window.
+    await ClockCycles(env.dut.clk, ACK_DECISION_CYCLES)
+    for index in range(1, count):
+        env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xF100 + index)
+    await wait_until(env, lambda: len(peer.pushes) == count, 40_000, "every push of the new set-up")
+
+    # Check each push against the time from which it may leave
+    for psn in range(count):
+        packet = peer.pushes[psn]
+        if psn < 2:
+            due, cause = env.model.initiator_txn("u", conn, packet.header.rsn).accept_ns, "taken"
+        else:
+            due, cause = peer.pushes[psn - 1].offer_ns + result.pace, "due"
+        late = packet.offer_ns - due
+        cocotb.log.info("push %d offered %d ns after it was %s, %d ns from the old pacing time",
+                        psn, late, cause, packet.offer_ns - old_due)
+        env.model.check(late >= -OFFER_SLACK_NS, f"push {psn} of the new set-up left {-late} ns "
+                        f"before it was {cause}")
+        env.model.check(late <= SETUP_SEND_NS, f"push {psn} of the new set-up left {late} ns after "
+                        f"it was {cause}, expected within {SETUP_SEND_NS} ns")
+        env.model.check(late <= PACING_LATE_NS or abs(packet.offer_ns - old_due) > NEAR_OLD_DUE_NS,
+                        f"push {psn} of the new set-up left at the old pacing time, "
+                        f"{packet.offer_ns - old_due} ns from it and {late} ns after it was "
+                        f"{cause}")
+    await finish(env, peer)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_pacing_setup_twice_in_horizon(dut):
+    """A third set-up within the first incarnation's wait sends at once after a paced second."""
+    conn, peer_id = 30, 0x1FF
+    cwnd = ONE_PACKET // 16
+    env, peer = await start(dut, 3107, conn, peer_id, cwnd=cwnd, params=STILL)
+    OfferWatch(env)
+    first, first_paced = await paced_then_torn_down(env, peer, conn, 1400, 4)
+    first_due = first_paced.offer_ns + first.pace
+
+    # Set up, pace and tear down a second time
+    peer.restart()
+    await connect(env, conn, peer_id, False, cwnd=cwnd)
+    second, second_paced = await paced_then_torn_down(env, peer, conn, 300, 4, limit_cycles=12_000)
+    second_due = second_paced.offer_ns + second.pace
+    lead = peer.pushes[0]
+    late = lead.offer_ns - env.model.initiator_txn("u", conn, lead.header.rsn).accept_ns
+    cocotb.log.info("second set-up: first push offered %d ns after it was taken, %d ns from the "
+                    "first pacing time", late, lead.offer_ns - first_due)
+    env.model.check(late <= SETUP_SEND_NS, f"the first push of the second set-up left {late} ns "
+                    f"after it was taken, expected within {SETUP_SEND_NS} ns")
+
+    # Set up a third time with a window of 128 packets and push at once
+    # Set-up clears the pacing times of both earlier incarnations, and no rate result has paced
+    # the third, so its first push waits for nothing.
+    peer.restart()
+    peer.on_push = lambda packet: peer.acknowledge_at(packet, 1000)
+    await connect(env, conn, peer_id, False, cwnd=128 * ONE_PACKET)
+    setup_ns = env.loop.now_ns()
+    cocotb.log.info("third set-up %d ns before the first pacing time and %d ns before the second",
+                    first_due - setup_ns, second_due - setup_ns)
+    for index in range(3):
+        env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xF200 + index)
+    await wait_until(env, lambda: env.initiator("u").idle(), 2000,
+                     "the pushes of the third set-up taken")
+    await wait_until(env, lambda: 0 in peer.pushes, 40_000, "the first push of the third set-up")
+    lead = peer.pushes[0]
+    late = lead.offer_ns - env.model.initiator_txn("u", conn, lead.header.rsn).accept_ns
+    cocotb.log.info("third set-up: first push offered %d ns after it was taken, %d ns from the "
+                    "first pacing time and %d ns from the second", late, lead.offer_ns - first_due,
+                    lead.offer_ns - second_due)
+    env.model.check(late <= SETUP_SEND_NS, f"the first push of the third set-up left {late} ns "
+                    f"after it was taken, {lead.offer_ns - first_due} ns from the first "
+                    f"incarnation's pacing time and {lead.offer_ns - second_due} ns from the "
+                    f"second's, expected within {SETUP_SEND_NS} ns")
+    await finish(env, peer)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_pacing_setup_others_kept(dut):
+    """A set-up within the calendar's horizon leaves the pacing of other connections as it was."""
+    conn, peer_id = 32, 0x210
+    cwnd = ONE_PACKET // 16
+    others = ((33, 0x221, 375, ONE_PACKET // 32, 4), (34, 0x232, 375, ONE_PACKET // 32, 4),
+              (35, 0x243, 375, cwnd, 6), (36, 0x254, 250, cwnd, 8))
+    env, peer = await start(dut, 3108, conn, peer_id, cwnd=cwnd, params=STILL)
+    OfferWatch(env)
+    peers = {}
+    for other, other_peer, _, other_cwnd, _ in others:
+        env.model.set_up("peer", other_peer, other, False, "u")
+        await connect(env, other, other_peer, False, cwnd=other_cwnd)
+        peers[other] = ScriptPeer(env, other, other_peer)
+
+    # Start the others with the connection to be torn down
+    for other, _, rtt_ns, _, _ in others:
+        flow = peers[other]
+        flow.on_push = lambda packet, flow=flow, rtt_ns=rtt_ns: flow.acknowledge_at(packet, rtt_ns)
+        env.initiator("u").add(other, lay.OP_PUSH, 64, other << 8)
+
+    # Queue the others' later pushes when the first ACK of the torn-down connection arrives
+    # The others are paced by then, so their first paced pushes leave at once beside its own. The
+    # first two take its interval, and their pacing times fall within a few slots of its old one.
+    queued = SimpleNamespace(cycle=None)
+
+    async def queue_rest():
+        await wait_until(env, lambda: any(a.header.dst_conn == conn for a, _, _ in peer.acks),
+                         4000, f"the first ACK of connection {conn}", step=1)
+        queued.cycle = env.loop.cycle
+        for other, _, _, _, count in others:
+            for index in range(1, count):
+                env.initiator("u").add(other, lay.OP_PUSH, 64, (other << 8) + index)
+
+    cocotb.start_soon(queue_rest())
+    old, paced = await paced_then_torn_down(env, peer, conn, 750, 4)
+    old_due = paced.offer_ns + old.pace
+
+    # Set up the torn-down connection again while the others wait
+    peer.restart()
+    peer.on_push = lambda packet: peer.acknowledge_at(packet, 1000)
+    await connect(env, conn, peer_id, False, cwnd=128 * ONE_PACKET)
+    setup_ns = env.loop.now_ns()
+    for index in range(3):
+        env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xF300 + index)
+    await wait_until(env, lambda: len(peer.pushes) == 3 and all(
+        len(peers[other].pushes) == count for other, _, _, _, count in others), 40_000,
+                     "every push", step=20)
+    for psn in range(3):
+        packet = peer.pushes[psn]
+        taken = env.model.initiator_txn("u", conn, packet.header.rsn).accept_ns
+        cocotb.log.info("connection %d, push %d of the new set-up: offered %d ns after it was "
+                        "taken, %d ns from the old pacing time", conn, psn, packet.offer_ns - taken,
+                        packet.offer_ns - old_due)
+
+    # Check every paced push of the others after the first against its pacing time
+    for other, _, _, other_cwnd, count in others:
+        flow = peers[other]
+        acks = [(ack, rx_ns, cycle) for ack, rx_ns, cycle in flow.acks
+                if ack.header.dst_conn == other]
+        result = first_result(flow.pushes[0], acks[0][1], other_cwnd)
+        rtt_ns = result.state.rtt
+        samples = [(rx_ns - ack.header.echo_t1) % lay.TIME_MOD for ack, rx_ns, _ in acks]
+        env.model.require(result.paced and all(rtt_ns <= s < rtt_ns + 8 for s in samples),
+                          f"connection {other}: RTT samples {samples} do not keep the interval of "
+                          f"{result.pace} ns")
+        env.model.require(acks[0][2] + ACK_DECISION_CYCLES <= queued.cycle, f"connection "
+                          f"{other}: later pushes queued {queued.cycle - acks[0][2]} cycles after "
+                          "its first ACK, before its rate result is surely in")
+        dues = [flow.pushes[psn - 1].offer_ns + result.pace for psn in range(2, count)]
+        env.model.require(dues[-1] > setup_ns, f"connection {other}: no pacing time after the "
+                          "set-up")
+        for psn, due in enumerate(dues, start=2):
+            late = flow.pushes[psn].offer_ns - due
+            cocotb.log.info("connection %d, interval %d ns, push %d: due %d ns after the set-up "
+                            "and %d ns from the old pacing time, offered %d ns after it", other,
+                            result.pace, psn, due - setup_ns, due - old_due, late)
+            env.model.check(late >= -OFFER_SLACK_NS, f"connection {other}: push {psn} left "
+                            f"{-late} ns before its pacing time, {due - setup_ns} ns after the "
+                            f"set-up of connection {conn}")
+            env.model.check(late <= PACING_LATE_NS, f"connection {other}: push {psn} left {late} "
+                            f"ns after its pacing time, {due - setup_ns} ns after the set-up of "
+                            f"connection {conn}, expected within {PACING_LATE_NS} ns")
     await finish(env, peer)
 
 
@@ -867,6 +1065,11 @@ KNOWN_ISSUES = {
     "test_pacing_setup_in_horizon": "the first push of the new set-up leaves 15.2, 9.7 and 10.4 us "
                                     "after it was taken, within 25 ns of the old pacing time, for "
                                     "intervals of 16.0, 10.5 and 11.2 us",
+    "test_pacing_setup_paced_again": "the first push of the new set-up leaves 15.2 us after it was "
+                                     "taken, 75 ns before the old pacing time",
+    "test_pacing_setup_twice_in_horizon": "the first pushes of the second and third set-ups leave "
+                                          "21.6 and 4.0 us after they were taken, within 80 ns of "
+                                          "the pacing time of the incarnation before",
 }
 
 
@@ -881,6 +1084,9 @@ TESTS = [known(name) for name in [
     "test_pacing_new_incarnation",
     "test_pacing_window_lifted",
     "test_pacing_setup_in_horizon",
+    "test_pacing_setup_paced_again",
+    "test_pacing_setup_twice_in_horizon",
+    "test_pacing_setup_others_kept",
     "test_pacing_lateness_at_load",
 ]]
 
