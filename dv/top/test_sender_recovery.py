@@ -617,6 +617,343 @@ async def test_cie_nack_before_resend(dut):
     await end_checks(env)
 
 
+# CIE NACK inside the RNR queue
+
+# Cycles from the first push to the RNR NACKs of attempt 0 that start the retries
+RETRY_NACK_CYCLES = 120
+
+# Retry delay, in us, that keeps an RNR push waiting well past the resend
+RNR_WAIT_US = 3
+
+# Cycles from the CIE NACK to the resend of its push, for first copies and for retries
+QUEUE_LEADS = {False: (1, 8, 9, 10, 12, 13, 24, 35, 37, 41, 42, 160),
+               True: (8, 9, 13, 35, 42)}
+
+
+def check_completed_behind(env, txn, ahead, code, text):
+    """An ended push completes with CIE right after the push ahead of it."""
+    done = txn.completion
+    behind = txn.completion_cycle - ahead.completion_cycle
+    env.model.check((done.status, done.code) == (lay.ST_CIE, code)
+                    and 0 < behind <= PROMPT_CYCLES, f"{text}: {txn.name()} completed "
+                    f"{lay.STATUS_NAMES[done.status]} code {done.code}, {behind} cycles after the "
+                    f"push ahead of it, expected CIE code {code} within {PROMPT_CYCLES}")
+
+
+def copies_of(env, conn, psn, attempt, after):
+    """Cycles of the copies of a PSN of at most the given attempt sent after a cycle."""
+    return [cycle for p, cycle in sent(env, conn, lay.PT_PUSH, psn, after=after)
+            if p.header.attempt <= attempt]
+
+
+def retries_of(env, conn, packets, attempt):
+    """The first copy of the given attempt of each packet's PSN, or None until all have left."""
+    found = [[p for p, _ in sent(env, conn, lay.PT_PUSH, packet.header.psn)
+              if p.header.attempt == attempt] for packet in packets]
+    return [copies[0] for copies in found] if all(found) else None
+
+
+async def queue_copies(env, peer, retried):
+    """Three pushes on a cycle of fixed phase, each delivered to the peer. With retried, RNR
+    NACKs of attempt 0 follow at a fixed cycle, and the returned copies are the retries."""
+    await wait_cycles(env, -env.loop.cycle % PHASE_CYCLES)
+    pushes = await push(env, peer, 3, length=11)
+    first_cycle = pushes[0][1]
+    copies = [packet for packet, _ in pushes]
+    for packet in copies:
+        delivered(env, peer, packet)
+    if not retried:
+        return copies, first_cycle
+
+    # Retry all three after 1 us
+    for packet in copies:
+        env.feed.inject(nack(peer, lay.NK_RNR, packet, 0, delay=1),
+                        cycle=first_cycle + RETRY_NACK_CYCLES)
+    await wait_until(env, lambda: retries_of(env, peer.conn, copies, 1), 4000,
+                     "retries of attempt 1", step=5)
+    retries = retries_of(env, peer.conn, copies, 1)
+    for packet in retries:
+        delivered(env, peer, packet, retry=1)
+    return retries, first_cycle
+
+
+async def acknowledge_all(env, rx, peer, copies, text):
+    """Acknowledge every PSN up to the last copy's and wait for the pushes to complete."""
+    end = copies[-1].header.psn + 1
+    newest = sent(env, peer.conn, lay.PT_PUSH)[-1][0]
+    _, cycle = await deliver(env, rx, [ack(peer, end, end, newest.header.t1)],
+                             f"{text}: ACK of all")
+    await wait_completed(env, [txn_of(env, peer, p) for p in copies], text)
+    return cycle
+
+
+async def middle_resend(env, rx, conn, rto, retried):
+    """Cycles from the first of three pushes to the timeout resend of the middle copy."""
+    peer = await connect(env, conn)
+    copies, first_cycle = await queue_copies(env, peer, retried)
+    middle = copies[1]
+    before = 2 if retried else 1
+    await wait_until(env, lambda: len(sent(env, conn, lay.PT_PUSH, middle.header.psn)) > before,
+                     int(4 * rto / CYCLE_NS), f"resend of PSN {middle.header.psn}", step=5)
+    resend = sent(env, conn, lay.PT_PUSH, middle.header.psn)[-1][1] - first_cycle
+    cocotb.log.info("connection %d: pushes (PSN, attempt, cycles after the first) %s", conn,
+                    [(p.header.psn, p.header.attempt, c - first_cycle)
+                     for p, c in sent(env, conn, lay.PT_PUSH)])
+
+    # Acknowledge all three
+    for packet in copies:
+        succeeds(env, peer, packet)
+    await acknowledge_all(env, rx, peer, copies, f"calibration on connection {conn}")
+    return resend
+
+
+async def nack_in_queue(env, rx, conn, lead, resend, retried, code):
+    """RNR, CIE and RNR NACKs of three pushes on consecutive beats, the CIE NACK taken lead
+    cycles before the resend of its copy."""
+    attempt = 1 if retried else 0
+    text = f"connection {conn}, attempt {attempt}, CIE NACK {lead} cycles before the resend"
+    peer = await connect(env, conn)
+    copies, first_cycle = await queue_copies(env, peer, retried)
+    head, middle, tail = copies
+    txns = [txn_of(env, peer, packet) for packet in copies]
+    txns[1].expected = (lay.ST_CIE, code, 11)
+    nacks = [nack(peer, lay.NK_RNR, head, attempt, delay=RNR_WAIT_US),
+             nack(peer, lay.NK_CIE, middle, attempt, code=code),
+             nack(peer, lay.NK_RNR, tail, attempt, delay=RNR_WAIT_US)]
+    due = first_cycle + resend - lead
+    for packet in nacks:
+        env.feed.inject(packet, cycle=due - 1)
+    await wait_cycles(env, due + 4 - env.loop.cycle)
+    taken = [[c for _, p, _, c in rx.seen if p is packet] for packet in nacks]
+    env.model.require(all(taken), f"{text}: NACKs not taken by cycle {env.loop.cycle}")
+    taken = [cycles[0] for cycles in taken]
+    env.model.check(taken == [due - 1, due, due + 1], f"{text}: NACKs taken at cycles {taken}, "
+                    f"offered for {due - 1} to {due + 1}")
+
+    # Wait for the retries of the RNR pushes, then check every copy sent since the NACKs
+    await wait_until(env, lambda: retries_of(env, conn, (head, tail), attempt + 1),
+                     int(RNR_WAIT_US * 1000 / CYCLE_NS) + PROMPT_CYCLES,
+                     f"{text}: retries of attempt {attempt + 1}", step=5)
+    for packet in retries_of(env, conn, (head, tail), attempt + 1):
+        delivered(env, peer, packet, retry=1)
+    ended = [c - taken[1] for c in copies_of(env, conn, middle.header.psn, lay.RNR_RETRY_LIMIT,
+                                                taken[1] + BUILT_HEADER_CYCLES)]
+    env.model.check(not ended, f"{text}: copies of the CIE push sent {ended} cycles after its "
+                    f"NACK, expected none after {BUILT_HEADER_CYCLES}")
+    for packet, cycle in ((head, taken[0]), (tail, taken[2])):
+        stale = [c - cycle for c in copies_of(env, conn, packet.header.psn, attempt,
+                                                cycle + BUILT_HEADER_CYCLES)]
+        env.model.check(not stale, f"{text}: copies of attempt {attempt} or earlier of PSN "
+                        f"{packet.header.psn} sent {stale} cycles after its RNR NACK, expected "
+                        f"only its retry after {RNR_WAIT_US} us")
+    resyncs = sent(env, conn, lay.PT_RESYNC, middle.header.psn)
+    env.model.check(resyncs and 0 < resyncs[0][1] - taken[1] <= PROMPT_CYCLES, f"{text}: resyncs "
+                    f"at cycles {[c - taken[1] for _, c in resyncs]} after the CIE NACK, expected "
+                    f"one within {PROMPT_CYCLES}")
+    env.model.check(txns[1].completion is None, f"{text}: the CIE push completed before the "
+                    "RNR push ahead of it")
+
+    # Acknowledge all three, then the CIE push completes right behind the first
+    for index in (0, 2):
+        succeeds(env, peer, copies[index])
+    acked = await acknowledge_all(env, rx, peer, copies, text)
+    cocotb.log.info("%s: completions at cycles %s, pushes (PSN, attempt, cycles after the CIE "
+                    "NACK) %s", text, [t.completion_cycle - taken[1] for t in txns],
+                    [(p.header.psn, p.header.attempt, c - taken[1])
+                     for p, c in sent(env, conn, lay.PT_PUSH, after=due - PROMPT_CYCLES)])
+    check_completed_behind(env, txns[1], txns[0], code, text)
+    await wait_cycles(env, 300)
+    late = sent(env, conn, lay.PT_RESYNC, middle.header.psn, after=acked + FREE_MARGIN)
+    env.model.check(not late, f"{text}: resync sent at cycles {[c for _, c in late]} after the "
+                    f"ACK at cycle {acked}")
+    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, middle.header.psn,
+                                   middle.header.rsn)], text)
+    level = await free_descriptors(env)
+    env.model.check(level == CFG.pool, f"{text}: DESC_LEVEL {level} after the ACK, expected "
+                    f"{CFG.pool}")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nack_middle_of_rnr_queue(dut):
+    """A CIE NACK taken between two RNR NACKs, shortly before the timeout would resend its push,
+    ends the push: no copy leaves after it beyond a header already built, the push completes
+    once with CIE right behind the RNR push ahead of it, and both RNR pushes are retried only
+    after their delay and complete with success. Run on first copies and on retries."""
+    env, rx = await start(dut, 6110)
+    rto = 2000
+    await set_params(env, rto_min=rto, retx_limit=RETX_LIMIT_MAX, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX, reorder_window=PARAM_MAX)
+    conn = 70
+    for retried, leads in QUEUE_LEADS.items():
+        # Time the resend of the middle copy on two connections
+        resends = [await middle_resend(env, rx, conn + index, rto, retried) for index in (0, 1)]
+        env.model.require(len(set(resends)) == 1, f"resends {resends} cycles after the first "
+                          "push differ at one phase, so the NACKs cannot be timed to the cycle")
+        conn += 2
+
+        # Take the NACKs earlier on each new connection
+        for lead in leads:
+            await nack_in_queue(env, rx, conn, lead, resends[0], retried, 100 + conn % 100)
+            conn += 1
+    await end_checks(env)
+
+
+# Receipt replaced after a CIE NACK
+
+# Retry delay, in us, of the RNR NACK that carries the newer receipt
+RECEIPT_WAIT_US = 5
+
+# Kinds of the ended copy, as (attempt of the CIE NACK, newer receipt by ACK)
+ENDED_COPIES = ((0, False), (1, False), (1, True))
+
+# Runs as (unreported pushes ahead, other push first, cycles from the CIE NACK to the newer
+# receipt or None for right after the resync left)
+RECEIPT_RUNS = ([(0, False, gap) for gap in (1, 5, None)] + [(0, True, gap) for gap in (1, None)]
+                + [(6, False, gap) for gap in (1, None)])
+
+
+async def wait_taken(env, rx, packet, limit_cycles, text):
+    await wait_until(env, lambda: any(p is packet for _, p, _, _ in rx.seen), limit_cycles,
+                     f"the block taking {text}", step=1)
+    return [c for _, p, _, c in rx.seen if p is packet][0]
+
+
+def resent_after(env, conn, cycle):
+    """Pushes and resyncs sent after a cycle that repeat an earlier copy, as (type, PSN, cycle)."""
+    seen = set()
+    repeats = []
+    for packet, sent_cycle in sorted(sent(env, conn, lay.PT_PUSH) + sent(env, conn, lay.PT_RESYNC),
+                                     key=lambda item: item[1]):
+        key = (packet.ptype, packet.header.psn, packet.header.attempt)
+        if key in seen and sent_cycle > cycle:
+            repeats.append((lay.PACKET_NAMES[packet.ptype], packet.header.psn, sent_cycle))
+        seen.add(key)
+    return repeats
+
+
+async def receipt_replaced(env, rx, conn, rto, run, attempt, by_ack, code):
+    """A CIE NACK ends one of two pushes behind unreported ones, a newer receipt for the other
+    push's retry follows, and the retransmit timer fires while the peer is silent."""
+    ahead, other_first, gap = run
+    when = "after the resync" if gap is None else f"{gap} cycles after the NACK"
+    text = (f"connection {conn}, {ahead} pushes ahead, {'other' if other_first else 'ended'} "
+            f"push first, CIE NACK of attempt {attempt}, receipt by "
+            f"{'ACK' if by_ack else 'RNR NACK'} {when}")
+    peer = await connect(env, conn)
+    pushes = [packet for packet, _ in await push(env, peer, ahead + 2, length=11)]
+    kept, pair = pushes[:ahead], pushes[ahead:]
+    ended, other = reversed(pair) if other_first else pair
+    psn, rsn = ended.header.psn, ended.header.rsn
+    for packet in pair:
+        delivered(env, peer, packet)
+
+    # Retry the other push, and the ended one too when its retry is to be answered
+    answered = (ended, other) if attempt else (other,)
+    await deliver(env, rx, [nack(peer, lay.NK_RNR, packet, 0, delay=1) for packet in answered],
+                  "RNR NACKs of attempt 0")
+    await wait_until(env, lambda: retries_of(env, conn, answered, 1), 4000,
+                     "retries of attempt 1", step=5)
+    retries = retries_of(env, conn, answered, 1)
+    for packet in retries:
+        delivered(env, peer, packet, retry=1)
+    copy, other_retry = (retries[0] if attempt else ended), retries[-1]
+    await wait_cycles(env, 40)
+
+    # End the push, then carry a receipt for the other retry
+    txn = txn_of(env, peer, ended)
+    txn.expected = (lay.ST_CIE, code, 11)
+    cie = nack(peer, lay.NK_CIE, copy, attempt, code=code)
+    retry_receipt = (other.header.psn, 1)
+    if not by_ack:
+        receipt = nack(peer, lay.NK_RNR, other_retry, 1, delay=RECEIPT_WAIT_US)
+    elif ahead:
+        base = kept[0].header.psn
+        receipt = ack(peer, base, base, other_retry.header.t1, rcv_bitmap=3 << ahead,
+                      receipt=retry_receipt)
+    else:
+        base = pair[0].header.psn
+        receipt = ack(peer, base + 2, base, other_retry.header.t1, receipt=retry_receipt)
+    due = env.loop.cycle + 2
+    env.feed.inject(cie, cycle=due)
+    if gap is not None:
+        env.feed.inject(receipt, cycle=due + gap)
+    taken = await wait_taken(env, rx, cie, 400, "the CIE NACK")
+    if gap is None:
+        while not sent(env, conn, lay.PT_RESYNC, psn) and env.loop.cycle - taken < PROMPT_CYCLES:
+            await wait_cycles(env, 1)
+        env.feed.inject(receipt)
+    received = await wait_taken(env, rx, receipt, 400, "the receipt")
+    await wait_cycles(env, taken + PROMPT_CYCLES - env.loop.cycle)
+    resyncs = sent(env, conn, lay.PT_RESYNC, psn)
+    cocotb.log.info("%s: CIE NACK taken at cycle %d, receipt at %d, resyncs at %s", text, taken,
+                    received, [c for _, c in resyncs])
+    env.model.check(resyncs and resyncs[0][1] - taken <= PROMPT_CYCLES, f"{text}: resyncs at "
+                    f"cycles {[c - taken for _, c in resyncs]} after the CIE NACK, expected one "
+                    f"within {PROMPT_CYCLES}")
+    earlier = pushes[:pushes.index(ended)]
+    if not earlier:
+        check_prompt_completion(env, txn, taken, lay.ST_CIE, code, text)
+
+    # Wait two retransmit timeouts past the ended copy
+    copy_cycle = [c for p, c in sent(env, conn, lay.PT_PUSH, psn) if p is copy][0]
+    await wait_cycles(env, copy_cycle + int(2 * rto / CYCLE_NS) - env.loop.cycle)
+    resends = resent_after(env, conn, received)
+    cocotb.log.info("%s: resends after the receipt (type, PSN, cycle) %s", text, resends)
+    env.model.check(resends, f"{text}: nothing resent between the receipt at cycle {received} "
+                    f"and cycle {env.loop.cycle}, expected the retransmit timer to fire")
+    level = await free_descriptors(env)
+    env.model.check(level == CFG.pool - ahead - 1, f"{text}: DESC_LEVEL {level} after the "
+                    f"timer fired, expected {CFG.pool - ahead - 1} with {ahead} pushes and the "
+                    "resync in flight")
+
+    # Acknowledge every push, after the other push's next retry when it has one
+    if not by_ack:
+        await wait_until(env, lambda: retries_of(env, conn, (other,), 2),
+                         int(RECEIPT_WAIT_US * 1000 / CYCLE_NS) + PROMPT_CYCLES,
+                         f"{text}: retry of attempt 2", step=5)
+        delivered(env, peer, retries_of(env, conn, (other,), 2)[0], retry=1)
+    for packet in kept:
+        delivered(env, peer, packet)
+    for packet in kept + [other]:
+        succeeds(env, peer, packet)
+    acked = await acknowledge_all(env, rx, peer, pushes, text)
+    if earlier:
+        check_completed_behind(env, txn, txn_of(env, peer, earlier[-1]), code, text)
+    await wait_cycles(env, 300)
+    again = [(p.header.attempt, c - taken) for p, c in
+             sent(env, conn, lay.PT_PUSH, psn, after=taken + BUILT_HEADER_CYCLES)]
+    cocotb.log.info("%s: pushes (PSN, attempt, cycles after the CIE NACK) %s, resyncs %s", text,
+                    [(p.header.psn, p.header.attempt, c - taken)
+                     for p, c in sent(env, conn, lay.PT_PUSH)],
+                    [c - taken for _, c in sent(env, conn, lay.PT_RESYNC)])
+    env.model.check(not again, f"{text}: copies (attempt, cycles) {again} of the ended push "
+                    f"after its CIE NACK, expected none after {BUILT_HEADER_CYCLES}")
+    late = sent(env, conn, lay.PT_RESYNC, psn, after=acked + FREE_MARGIN)
+    env.model.check(not late, f"{text}: resync sent at cycles {[c for _, c in late]} after the "
+                    f"ACK at cycle {acked}")
+    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, psn, rsn)], text)
+    level = await free_descriptors(env)
+    env.model.check(level == CFG.pool, f"{text}: DESC_LEVEL {level} after the ACK, expected "
+                    f"{CFG.pool}")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nack_receipt_replaced(dut):
+    """A CIE NACK ends a push whose copy is unacknowledged, and a newer receipt for another
+    push's retry, by RNR NACK or by ACK, follows it on the next beats or after the resync: the
+    ended copy is never resent, each push completes once and the descriptors come back."""
+    env, rx = await start(dut, 6111)
+    rto = 2000
+    await set_params(env, rto_min=rto, retx_limit=RETX_LIMIT_MAX, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX, reorder_window=PARAM_MAX)
+    conn = 100
+    for run in RECEIPT_RUNS:
+        for attempt, by_ack in ENDED_COPIES:
+            await receipt_replaced(env, rx, conn, rto, run, attempt, by_ack, 100 + conn % 100)
+            conn += 1
+    await end_checks(env)
+
+
 # Retransmit timer
 
 
@@ -1113,6 +1450,10 @@ KNOWN_ISSUES = {
     "test_cie_nack_before_resend": "a CIE NACK taken 9 or 10 cycles before the timeout resend, "
         "after the resend's transmit event asked for the connection, lets the push copy leave 9 "
         "or 10 cycles after the NACK (2 of 49 leads)",
+    "test_cie_nack_middle_of_rnr_queue": "the resync of the CIE push waits behind the RNR retry "
+        "ahead of it and leaves about 1,250 cycles after the NACK (17 of 17 leads), and a copy of "
+        "the push leaves 9 to 82 cycles after the NACK (leads 9, 10, 13, 24, 35 and 41 on first "
+        "copies, 9, 13 and 35 on retries)",
 }
 
 
@@ -1130,6 +1471,8 @@ TESTS = [
     "test_cie_nack_behind_open_push",
     "test_teardown_after_cie_nack",
     "test_cie_nack_before_resend",
+    "test_cie_nack_middle_of_rnr_queue",
+    "test_cie_nack_receipt_replaced",
     "test_probe_after_send",
     "test_timeout_behind_reorder_window",
     "test_timeout_behind_lost_nack_time",
