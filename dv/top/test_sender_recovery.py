@@ -758,9 +758,10 @@ async def nack_in_queue(env, rx, conn, lead, resend, retried, code):
         succeeds(env, peer, copies[index])
     acked = await acknowledge_all(env, rx, peer, copies, text)
     cocotb.log.info("%s: completions at cycles %s, pushes (PSN, attempt, cycles after the CIE "
-                    "NACK) %s", text, [t.completion_cycle - taken[1] for t in txns],
+                    "NACK) %s, resyncs %s", text, [t.completion_cycle - taken[1] for t in txns],
                     [(p.header.psn, p.header.attempt, c - taken[1])
-                     for p, c in sent(env, conn, lay.PT_PUSH, after=due - PROMPT_CYCLES)])
+                     for p, c in sent(env, conn, lay.PT_PUSH, after=due - PROMPT_CYCLES)],
+                    [c - taken[1] for _, c in sent(env, conn, lay.PT_RESYNC)])
     check_completed_behind(env, txns[1], txns[0], code, text)
     await wait_cycles(env, 300)
     late = sent(env, conn, lay.PT_RESYNC, middle.header.psn, after=acked + FREE_MARGIN)
