@@ -1444,6 +1444,243 @@ async def test_nack_rate_before_first_ack(dut):
     await tear_down_when_idle(env, bus, conn)
 
 
+# CIE NACK against the retransmit limit
+
+# Offsets of the NACK before the timeout resend, in cycles
+LIMIT_LEADS = (0, 4, 9, 10, 20)
+
+# Resync timeouts the peer sits through before it answers, at most
+WATCHED_RESENDS = 3
+
+
+def taken_at(rx, packet):
+    """Cycle in which the block took an injected packet, or None."""
+    cycles = [cycle for _, p, _, cycle in rx.seen if p is packet]
+    return cycles[0] if cycles else None
+
+
+async def wait_copies(env, conn, ptype, psn, count, limit_cycles, attempt=None):
+    """Wait until count copies of a PSN have left, or until the limit; returns the copies."""
+
+    def copies():
+        return [(p, cycle) for p, cycle in sent(env, conn, ptype, psn)
+                if attempt is None or p.header.attempt == attempt]
+
+    start_cycle = env.loop.cycle
+    while len(copies()) < count and env.loop.cycle - start_cycle < limit_cycles:
+        await wait_cycles(env, 5)
+    return copies()
+
+
+async def check_idle_connection(env, conn, text):
+    """The connection is still ACTIVE and every pool reads full."""
+    state = (await env.regs["u"].read_connection(conn))["state"]
+    env.model.check(state == lay.CONN_ACTIVE, f"{text}: connection {conn} in state {state}, "
+                    f"expected ACTIVE ({lay.CONN_ACTIVE})")
+    levels = await env.regs["u"].levels()
+    cocotb.log.info("%s: pool levels %s", text, levels)
+    env.model.check(levels == (CFG.pool,) * 3, f"{text}: pool levels (descriptors, ITT, TTT) "
+                    f"{levels}, expected {CFG.pool} each")
+
+
+async def cie_nack_at_limit(env, rx, conn, lead, delay, rto, resends, code):
+    """Take a CIE NACK lead cycles before a push's timeout resend and an RNR NACK for a second
+    push, then let the resync of the first time out the given number of times."""
+    text = f"connection {conn}, CIE NACK {lead} cycles before the resend"
+    peer = await connect(env, conn)
+    first, cycle = await phased_push(env, peer)
+    psn, rsn = first.header.psn, first.header.rsn
+    txn = delivered(env, peer, first)
+    txn.expected = (lay.ST_CIE, code, 11)
+
+    # Offer the CIE NACK so that it is taken lead cycles before the resend
+    cie = nack(peer, lay.NK_CIE, first, 0, code=code)
+    env.feed.inject(cie, cycle=cycle + delay - lead)
+    await wait_until(env, lambda: taken_at(rx, cie) is not None, delay + 400,
+                     f"{text}: the block taking the NACK", step=1)
+    taken = taken_at(rx, cie)
+    env.model.check(taken == cycle + delay - lead, f"{text}: NACK taken at cycle {taken}, "
+                    f"{cycle + delay - taken} cycles before the resend, offered for {lead}")
+
+    # Answer a second push RNR, with its retry due after the resync is answered
+    env.initiator("u").add(conn, lay.OP_PUSH, 11, env.rng.getrandbits(48))
+    copies = await wait_copies(env, conn, lay.PT_PUSH, psn + 1, 1, 4000)
+    env.model.require(copies, f"{text}: the second push was not sent")
+    second = copies[0][0]
+    second_txn = delivered(env, peer, second)
+    await wait_cycles(env, 40)
+    retry_us = (rto * ((1 << resends) - 1) + 3 * rto // 2 + resends * TIMER_SLACK_NS) // 1000 + 1
+    rnr_ns, _ = await deliver(env, rx, [nack(peer, lay.NK_RNR, second, 0, delay=retry_us)],
+                              f"{text}: RNR NACK of PSN {psn + 1}, delay {retry_us} us")
+
+    # Sit through the resync's timeouts, then close the PSN half way to the next one
+    limit_ns = rto * ((1 << resends) - 1) + resends * TIMER_SLACK_NS + 2000
+    resyncs = await wait_copies(env, conn, lay.PT_RESYNC, psn, resends + 1,
+                                int(limit_ns / CYCLE_NS))
+    cocotb.log.info("%s: resyncs %s cycles after the NACK, T1 gaps %s ns", text,
+                    [c - taken for _, c in resyncs],
+                    [since(later.header.t1, earlier.header.t1)
+                     for (earlier, _), (later, _) in zip(resyncs, resyncs[1:])])
+    env.model.check(len(resyncs) >= resends + 1, f"{text}: resync sent {len(resyncs)} times in "
+                    f"{limit_ns} ns of silence, expected {resends + 1}")
+    last_cycle = resyncs[-1][1] if resyncs else env.loop.cycle
+    await wait_cycles(env, last_cycle + int(1.5 * rto / CYCLE_NS) - env.loop.cycle)
+    echo_t1 = resyncs[-1][0].header.t1 if resyncs else first.header.t1
+    _, closed = await deliver(env, rx, [ack(peer, psn + 2, psn + 1, echo_t1)],
+                              f"{text}: BACK closing PSN {psn}, PSN {psn + 1} received")
+
+    # Acknowledge the retry of the second push with its receipt
+    retries = await wait_copies(env, conn, lay.PT_PUSH, psn + 1, 1,
+                                int((retry_us * 1000 + 2000) / CYCLE_NS), attempt=1)
+    env.model.check(retries, f"{text}: no retry of PSN {psn + 1} within {retry_us + 2} us of its "
+                    "RNR NACK")
+    receipt = None
+    echo_t1 = second.header.t1
+    if retries:
+        retry = retries[0][0]
+        cocotb.log.info("%s: retry of PSN %d sent %d ns after its RNR NACK", text, psn + 1,
+                        retry.sent_ns - rnr_ns)
+        delivered(env, peer, retry, retry=1)
+        receipt = (psn + 1, 1)
+        echo_t1 = retry.header.t1
+    second_txn.expected = (lay.ST_SUCCESS, 0, 11)
+    await wait_cycles(env, 40)
+    await deliver(env, rx, [ack(peer, psn + 2, psn + 2, echo_t1, receipt=receipt)],
+                  f"{text}: ACK of PSN {psn + 1}")
+    await wait_completed(env, [second_txn], f"{text}: the second push")
+    await wait_cycles(env, 1000)
+
+    # Check the first push, its resync and the error queue
+    cocotb.log.info("%s: data packets (type, PSN, attempt, cycles after the NACK) %s", text, [
+        (lay.PACKET_NAMES[p.ptype], p.header.psn, p.header.attempt, c - taken)
+        for _, p, c in env.tx_watch.sent if p.header.src_conn == conn and c > cycle
+        and p.ptype in (lay.PT_PUSH, lay.PT_RESYNC)])
+    check_prompt_completion(env, txn, taken, lay.ST_CIE, code, text)
+    again = sent(env, conn, lay.PT_PUSH, psn, after=taken + BUILT_HEADER_CYCLES)
+    env.model.check(not again, f"{text}: push copies of PSN {psn} (attempt, cycles after the "
+                    f"NACK) {[(p.header.attempt, c - taken) for p, c in again]}, expected none "
+                    f"after {BUILT_HEADER_CYCLES}")
+    late = sent(env, conn, lay.PT_RESYNC, psn, after=closed + FREE_MARGIN)
+    env.model.check(not late, f"{text}: resync of PSN {psn} sent at cycles "
+                    f"{[c for _, c in late]} after the BACK closed it at cycle {closed}")
+    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, psn, rsn)], text)
+    await check_idle_connection(env, conn, text)
+
+
+async def cie_nack_retx_limit(dut, seed, retx_limit, first_conn):
+    env, rx = await start(dut, seed)
+    rto = 3000
+    await set_params(env, rto_min=rto, retx_limit=retx_limit, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX, reorder_window=PARAM_MAX)
+
+    # Time the resend on two connections
+    delays = [await resend_delay(env, rx, conn, rto) for conn in (first_conn, first_conn + 1)]
+    env.model.require(len(set(delays)) == 1, f"resend delays {delays} cycles differ at one phase, "
+                      "so the NACK cannot be timed to the cycle")
+
+    # Take the NACK earlier on each new connection
+    resends = min(retx_limit, WATCHED_RESENDS)
+    for index, lead in enumerate(LIMIT_LEADS):
+        await cie_nack_at_limit(env, rx, first_conn + 2 + index, lead, delays[0], rto, resends,
+                                code=90 + index)
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nack_retx_limit(dut):
+    """With RETX_LIMIT 1, a CIE NACK taken 0 to 20 cycles before the timeout resend ends the
+    push for good: it completes once with CIE and its code, no copy follows the NACK, only the
+    resync is written to the error queue and resent, and an RNR NACK for a second push, which
+    replaces the latest receipt, leaves no stale copy to reach the limit."""
+    await cie_nack_retx_limit(dut, 6501, retx_limit=1, first_conn=70)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nack_retx_limit_7(dut):
+    """The same with RETX_LIMIT 7, the peer sitting through three resync timeouts."""
+    await cie_nack_retx_limit(dut, 6502, retx_limit=7, first_conn=80)
+
+
+# CIE NACKs with their ACK and resyncs lost
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nacks_resyncs_lost(dut):
+    """Two pushes of an unordered connection answered by CIE NACKs, with the ACK reporting both
+    received lost and both resyncs lost on their first send: each push completes once with CIE,
+    neither is resent, the resyncs are resent and answered, and the connection stays ACTIVE with
+    every pool full. RETX_LIMIT 1 leaves each resync one resend."""
+    env, rx = await start(dut, 6503)
+    rto = 3000
+    await set_params(env, rto_min=rto, retx_limit=1, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX, reorder_window=PARAM_MAX)
+    conn = 90
+    peer = await connect(env, conn)
+    pushes = [packet for packet, _ in await push(env, peer, 2, length=11)]
+    psns = [packet.header.psn for packet in pushes]
+    txns = [delivered(env, peer, packet) for packet in pushes]
+    await wait_cycles(env, 100)
+
+    # Answer both in error, the ACK between the NACKs being lost
+    nacks = []
+    for index, (packet, txn) in enumerate(zip(pushes, txns)):
+        code = 51 + index
+        txn.expected = (lay.ST_CIE, code, 11)
+        nacks.append(nack(peer, lay.NK_CIE, packet, 0, code=code))
+        env.feed.inject(nacks[-1])
+    await wait_until(env, lambda: all(taken_at(rx, n) is not None for n in nacks), 2000,
+                     "the block taking both CIE NACKs", step=1)
+    taken = [taken_at(rx, n) for n in nacks]
+    cocotb.log.info("CIE NACKs taken at cycles %s", taken)
+
+    # Drop the first resync of each PSN, then close each PSN on its resend
+    limit_cycles = int((3 * rto + 2 * TIMER_SLACK_NS + 4000) / CYCLE_NS)
+    start_cycle = env.loop.cycle
+    closed = {}
+    while len(closed) < 2 and env.loop.cycle - start_cycle < limit_cycles:
+        await wait_cycles(env, 5)
+        for psn in psns:
+            resyncs = sent(env, conn, lay.PT_RESYNC, psn)
+            if psn in closed or len(resyncs) < 2:
+                continue
+
+            # Acknowledge what the resyncs closed, the second PSN by bitmap if it goes first
+            done = set(closed) | {psn}
+            ack_base = next((p for p in psns if p not in done), psns[1] + 1)
+            bitmap = 1 << 1 if ack_base == psns[0] and psns[1] in done else 0
+            _, closed[psn] = await deliver(env, rx, [ack(peer, psns[1] + 1, ack_base,
+                                                         resyncs[1][0].header.t1,
+                                                         ack_bitmap=bitmap)],
+                                           f"ACK of the resync resend of PSN {psn}")
+    for psn in psns:
+        cocotb.log.info("resyncs of PSN %d at cycles %s", psn,
+                        [c for _, c in sent(env, conn, lay.PT_RESYNC, psn)])
+    missing = [psn for psn in psns if psn not in closed]
+    env.model.check(not missing, f"no resync resend of PSNs {missing} within {limit_cycles} "
+                    "cycles of the NACKs, expected one at the retransmit timeout")
+    if missing:
+        _, cycle = await deliver(env, rx, [ack(peer, psns[1] + 1, psns[1] + 1,
+                                               pushes[1].header.t1)], "ACK of both PSNs")
+        closed.update({psn: cycle for psn in missing})
+    await wait_cycles(env, 2000)
+
+    # Check the pushes, the resyncs and the error queue
+    text = "CIE NACKs with the ACK and first resyncs lost"
+    for packet, txn, cycle in zip(pushes, txns, taken):
+        psn = packet.header.psn
+        check_prompt_completion(env, txn, cycle, txn.expected[0], txn.expected[1], text)
+        again = sent(env, conn, lay.PT_PUSH, psn, after=cycle + BUILT_HEADER_CYCLES)
+        env.model.check(not again, f"{text}: push of PSN {psn} resent at cycles "
+                        f"{[c for _, c in again]} after its NACK at cycle {cycle}")
+        late = sent(env, conn, lay.PT_RESYNC, psn, after=closed[psn] + FREE_MARGIN)
+        env.model.check(not late, f"{text}: resync of PSN {psn} sent at cycles "
+                        f"{[c for _, c in late]} after the ACK at cycle {closed[psn]}")
+    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, packet.header.psn, packet.header.rsn)
+                                  for packet in pushes], text)
+    await check_idle_connection(env, conn, text)
+    await end_checks(env)
+
+
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues: these fail on the design as it stands
@@ -1455,6 +1692,10 @@ KNOWN_ISSUES = {
         "ahead of it and leaves about 1,250 cycles after the NACK (17 of 17 leads), and a copy of "
         "the push leaves 9 to 82 cycles after the NACK (leads 9, 10, 13, 24, 35 and 41 on first "
         "copies, 9, 13 and 35 on retries)",
+    "test_cie_nack_retx_limit": "with RETX_LIMIT 1, a CIE NACK taken 9 or 10 cycles before the "
+        "timeout resend lets the push copy leave 9 or 10 cycles after the NACK (2 of 5 leads)",
+    "test_cie_nack_retx_limit_7": "with RETX_LIMIT 7, a CIE NACK taken 9 or 10 cycles before the "
+        "timeout resend lets the push copy leave 9 or 10 cycles after the NACK (2 of 5 leads)",
 }
 
 
@@ -1482,6 +1723,9 @@ TESTS = [
     "test_nack_rate_time_bit31_clear",
     "test_nack_rate_time_bit31_set",
     "test_nack_rate_before_first_ack",
+    "test_cie_nack_retx_limit",
+    "test_cie_nack_retx_limit_7",
+    "test_cie_nacks_resyncs_lost",
 ]
 
 
