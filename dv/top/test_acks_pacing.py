@@ -633,7 +633,8 @@ async def test_pacing_setup_paced_again(dut):
     # Set up again with the same window and pace by a round trip of 250 ns
     peer.restart()
     since = len(peer.acks)
-    peer.on_push = lambda packet: peer.acknowledge_at(packet, 250)
+    round_trip = SimpleNamespace(ns=250)
+    peer.on_push = lambda packet: peer.acknowledge_at(packet, round_trip.ns)
     await connect(env, conn, peer_id, False, cwnd=cwnd)
     setup_ns = env.loop.now_ns()
     env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xF100)
@@ -641,6 +642,9 @@ async def test_pacing_setup_paced_again(dut):
                      step=1)
     _, rx_ns, _ = peer.acks[since]
     result = first_result(peer.pushes[0], rx_ns, cwnd)
+
+    # Answer the later pushes at the first RTT sample, so every result keeps the first interval
+    round_trip.ns = result.state.rtt
     cocotb.log.info("new set-up %d ns before the old pacing time, first ACK received %d ns after "
                     "it: RTT %d ns, paced %d, interval %d ns against the old %d ns",
                     old_due - setup_ns, rx_ns - setup_ns, result.state.rtt, result.paced,
@@ -654,6 +658,9 @@ async def test_pacing_setup_paced_again(dut):
     for index in range(1, count):
         env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xF100 + index)
     await wait_until(env, lambda: len(peer.pushes) == count, 40_000, "every push of the new set-up")
+    samples = [(rx - ack.header.echo_t1) % lay.TIME_MOD for ack, rx, _ in peer.acks[since:]]
+    env.model.require(all(round_trip.ns <= s < round_trip.ns + 8 for s in samples),
+                      f"RTT samples {samples} move the estimate off {round_trip.ns} ns")
 
     # Check each push against the time from which it may leave
     for psn in range(count):
