@@ -542,9 +542,10 @@ async def test_pacing_window_lifted(dut):
     await finish(env, peer)
 
 
-async def paced_then_torn_down(env, peer, conn, rtt_ns, count, limit_cycles=4000):
+async def paced_then_torn_down(env, peer, conn, rtt_ns, count, limit_cycles=4000, outside=False):
     """Pace a connection by one ACK rtt_ns after its first push, then tear it down after its
-    first paced push. Returns the result and the paced push."""
+    first paced push. The interval keeps the connection in the calendar, or outside it when
+    outside is set. Returns the result and the paced push."""
     cwnd = ONE_PACKET // 16
     since = len(peer.acks)
     for index in range(count):
@@ -559,8 +560,9 @@ async def paced_then_torn_down(env, peer, conn, rtt_ns, count, limit_cycles=4000
     result = first_result(peer.pushes[0], rx_ns, cwnd)
     cocotb.log.info("connection %d: first ACK received at %d ns, RTT %d ns, paced %d, interval "
                     "%d ns", conn, rx_ns, result.state.rtt, result.paced, result.pace)
-    env.model.require(result.paced and result.pace < QUEUE_HORIZON_NS, f"interval {result.pace} "
-                      f"ns, expected one that keeps the connection in the calendar")
+    env.model.require(result.paced and (result.pace > QUEUE_HORIZON_NS) == outside,
+                      f"interval {result.pace} ns, expected one that keeps the connection "
+                      f"{'outside' if outside else 'in'} the calendar")
     await wait_until(env, lambda: 1 in peer.pushes, 4000, "the first paced push")
     paced = peer.pushes[1]
     cocotb.log.info("connection %d: first paced push offered %d ns after the ACK, pacing time of "
@@ -814,6 +816,295 @@ async def test_pacing_setup_others_kept(dut):
             env.model.check(late <= PACING_LATE_NS, f"connection {other}: push {psn} left {late} "
                             f"ns after its pacing time, {due - setup_ns} ns after the set-up of "
                             f"connection {conn}, expected within {PACING_LATE_NS} ns")
+    await finish(env, peer)
+
+
+def check_new_pushes(env, peer, conn, pace, old_due=None):
+    """Check each push of a set-up against the time from which it may leave, when it was taken
+    for the first two and its pacing time for every later one."""
+    for psn in range(len(peer.pushes)):
+        packet = peer.pushes[psn]
+        if psn < 2:
+            due, cause = env.model.initiator_txn("u", conn, packet.header.rsn).accept_ns, "taken"
+        else:
+            due, cause = peer.pushes[psn - 1].offer_ns + pace, "due"
+        late = packet.offer_ns - due
+        limit = SETUP_SEND_NS if psn < 2 else PACING_LATE_NS
+        away = ("" if old_due is None
+                else f", {packet.offer_ns - old_due} ns from the old pacing time")
+        cocotb.log.info("connection %d, push %d offered %d ns after it was %s%s", conn, psn, late,
+                        cause, away)
+        env.model.check(late >= -OFFER_SLACK_NS, f"connection {conn}: push {psn} left {-late} ns "
+                        f"before it was {cause}{away}")
+        env.model.check(late <= limit, f"connection {conn}: push {psn} left {late} ns after it "
+                        f"was {cause}{away}, expected within {limit} ns")
+
+
+def copies_of(env, conn, since):
+    """The pushes of a connection on the stream since a point, by PSN."""
+    copies = {}
+    for packet in sent_of(env, lay.PT_PUSH, conn, since):
+        copies.setdefault(packet.header.psn, []).append(packet)
+    return copies
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_pacing_setup_outside_calendar(dut):
+    """A set-up while the old pacing time waits outside the calendar is paced by its own results."""
+    conn, peer_id = 37, 0x265
+    cwnd = ONE_PACKET // 16
+    count = 10
+    env, peer = await start(dut, 3109, conn, peer_id, cwnd=cwnd, params=STILL)
+    OfferWatch(env)
+    old, paced = await paced_then_torn_down(env, peer, conn, 1800, 4, outside=True)
+    old_due = paced.offer_ns + old.pace
+
+    # Set up again and pace by a round trip of 250 ns
+    peer.restart()
+    since = len(peer.acks)
+    round_trip = SimpleNamespace(ns=250)
+    peer.on_push = lambda packet: peer.acknowledge_at(packet, round_trip.ns)
+    await connect(env, conn, peer_id, False, cwnd=cwnd)
+    setup_ns = env.loop.now_ns()
+    env.model.require(old_due - setup_ns > QUEUE_HORIZON_NS, f"set-up {old_due - setup_ns} ns "
+                      "before the old pacing time, expected one outside the calendar")
+    env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xF400)
+    await wait_until(env, lambda: len(peer.acks) > since, 40_000, "the first ACK of the new set-up",
+                     step=1)
+    _, rx_ns, _ = peer.acks[since]
+    result = first_result(peer.pushes[0], rx_ns, cwnd)
+
+    # Answer the later pushes at the first RTT sample, so every result keeps the first interval
+    round_trip.ns = result.state.rtt
+    cocotb.log.info("new set-up %d ns before the old pacing time, first ACK received %d ns after "
+                    "it: RTT %d ns, paced %d, interval %d ns against the old %d ns",
+                    old_due - setup_ns, rx_ns - setup_ns, result.state.rtt, result.paced,
+                    result.pace, old.pace)
+    env.model.require(result.paced and (count - 2) * result.pace > old_due - setup_ns,
+                      f"interval {result.pace} ns, expected one whose pushes pass the old pacing "
+                      "time")
+
+    # Queue the later pushes once the rate result is in, then check them all
+    await ClockCycles(env.dut.clk, ACK_DECISION_CYCLES)
+    for index in range(1, count):
+        env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xF400 + index)
+    await wait_until(env, lambda: len(peer.pushes) == count, 40_000, "every push of the new set-up")
+    samples = [(rx - ack.header.echo_t1) % lay.TIME_MOD for ack, rx, _ in peer.acks[since:]]
+    env.model.require(all(round_trip.ns <= s < round_trip.ns + 8 for s in samples),
+                      f"RTT samples {samples} move the estimate off {round_trip.ns} ns")
+    check_new_pushes(env, peer, conn, result.pace, old_due)
+    await finish(env, peer)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_pacing_setup_at_old_slot(dut):
+    """A set-up while the old pacing slot is drained sends its pushes at once and once each."""
+    phases = [(42 + index, 0x2BA + 0x11 * index, 24 * index - 216) for index in range(10)]
+    conn, peer_id, _ = phases[0]
+    cwnd = ONE_PACKET // 16
+    env, peer = await start(dut, 3110, conn, peer_id, cwnd=cwnd, params=STILL)
+    OfferWatch(env)
+    bus = env.regs["u"]
+    peers = {conn: peer}
+    for conn, peer_id, _ in phases[1:]:
+        env.model.set_up("peer", peer_id, conn, False, "u")
+        await connect(env, conn, peer_id, False, cwnd=cwnd)
+        peers[conn] = ScriptPeer(env, conn, peer_id)
+
+    # Time from the start of a set-up to its push taken, first guessed, then as measured
+    reach_ns = 40
+    for conn, peer_id, offset in phases:
+        peer = peers[conn]
+        result, paced = await paced_then_torn_down(env, peer, conn, 500, 4)
+        old_due = paced.offer_ns + result.pace
+        since = len(env.transmitted["u"])
+
+        # Stage the set-up, then start it so that its push is taken at the offset
+        peer.restart()
+        peer.on_push = lambda packet, peer=peer: peer.acknowledge_at(packet, 1000)
+        await bus.stage(reg.CMD_PEER, peer_id)
+        await bus.stage(reg.CMD_CWND, 128 * ONE_PACKET)
+        await wait_ns(env, old_due + offset - reach_ns)
+        start_ns = env.loop.now_ns()
+        await connect(env, conn, peer_id, False, cwnd=128 * ONE_PACKET)
+        setup_ns = env.loop.now_ns()
+        for index in range(2):
+            env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xF500 + index)
+        await wait_until(env, lambda: env.initiator("u").idle(), 2000, "the new pushes taken")
+        taken = env.model.initiator_txn("u", conn, 0).accept_ns
+        reach_ns = taken - start_ns
+        cocotb.log.info("connection %d: set-up %d ns and push taken %d ns from the old pacing time",
+                        conn, setup_ns - old_due, taken - old_due)
+        await wait_until(env, lambda: len(peer.pushes) == 2, 4000,
+                         f"the pushes of the new set-up of connection {conn}")
+        check_new_pushes(env, peer, conn, result.pace, old_due)
+
+        # Check that only the new pushes left, once each
+        await ClockCycles(env.dut.clk, 400)
+        copies = copies_of(env, conn, since)
+        for psn, packets in sorted(copies.items()):
+            handles = [p.header.handle for p in packets]
+            cocotb.log.info("connection %d, psn %d: %d copies, handles %s", conn, psn, len(packets),
+                            [hex(h) for h in handles])
+            env.model.check(len(packets) == 1 and handles[0] == 0xF500 + psn, f"connection "
+                            f"{conn}: {len(packets)} copies of psn {psn} with handles "
+                            f"{[hex(h) for h in handles]} after a set-up {setup_ns - old_due} "
+                            f"ns from the old pacing time, expected one of handle "
+                            f"{0xF500 + psn:#x}")
+        env.model.check(sorted(copies) == [0, 1], f"connection {conn}: pushes of PSNs "
+                        f"{sorted(copies)} after the teardown, expected 0 and 1")
+        await wait_until(env, lambda: not [t for t in env.model.open_transactions()
+                                           if t.inst == "u" and t.conn == conn], 40_000,
+                         f"the completions of connection {conn}", step=100)
+    await finish(env, peer)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_pacing_setup_paced_longer(dut):
+    """A set-up paced anew at a longer interval sends nothing early at the old pacing time."""
+    conn, peer_id = 38, 0x276
+    cwnd = ONE_PACKET // 16
+    count = 4
+    others = ((39, 0x287), (40, 0x298), (41, 0x2A9))
+    env, peer = await start(dut, 3111, conn, peer_id, cwnd=cwnd, params=STILL)
+    OfferWatch(env)
+    peers = {conn: peer}
+    for other, other_peer in others:
+        env.model.set_up("peer", other_peer, other, False, "u")
+        await connect(env, other, other_peer, False, cwnd=cwnd)
+        peers[other] = ScriptPeer(env, other, other_peer)
+    old, paced = await paced_then_torn_down(env, peer, conn, 1000, 4)
+    old_due = paced.offer_ns + old.pace
+
+    # Set up again and start the others with it, all paced by a round trip of 1,250 ns
+    # Their pushes leave in step, so each pacing time of the set-up shares its slot with three.
+    peer.restart()
+    starts = {number: len(flow.acks) for number, flow in peers.items()}
+    await connect(env, conn, peer_id, False, cwnd=cwnd)
+    setup_ns = env.loop.now_ns()
+    round_trips = dict.fromkeys(peers, 1250)
+    for number, flow in peers.items():
+        flow.on_push = lambda packet, flow=flow, number=number: flow.acknowledge_at(
+            packet, round_trips[number])
+        env.initiator("u").add(number, lay.OP_PUSH, 64, number << 8)
+    await wait_until(env, lambda: all(any(a.header.dst_conn == number for a, _, _ in
+                                          flow.acks[starts[number]:])
+                                      for number, flow in peers.items()),
+                     40_000, "the first ACK of every connection", step=1)
+    results = {}
+    for number, flow in peers.items():
+        rx_ns = next(rx for a, rx, _ in flow.acks[starts[number]:] if a.header.dst_conn == number)
+        results[number] = first_result(flow.pushes[0], rx_ns, cwnd)
+        round_trips[number] = results[number].state.rtt
+    result = results[conn]
+    cocotb.log.info("new set-up %d ns before the old pacing time: RTT %d ns, paced %d, intervals "
+                    "%s ns against the old %d ns", old_due - setup_ns, result.state.rtt,
+                    result.paced, [r.pace for r in results.values()], old.pace)
+    env.model.require(all(r.paced and r.pace > old.pace for r in results.values()),
+                      "expected intervals longer than the old one")
+
+    # Queue the later pushes once every rate result is in
+    await ClockCycles(env.dut.clk, ACK_DECISION_CYCLES)
+    for number in peers:
+        for index in range(1, count):
+            env.initiator("u").add(number, lay.OP_PUSH, 64, (number << 8) + index)
+    await wait_until(env, lambda: all(len(f.pushes) == count for f in peers.values()), 40_000,
+                     "every push", step=20)
+    new_due = peer.pushes[1].offer_ns + result.pace
+    cocotb.log.info("first paced push %d ns before the old pacing time, next pacing time %d ns "
+                    "after it", old_due - peer.pushes[1].offer_ns, new_due - old_due)
+    for number, flow in peers.items():
+        samples = [(rx - ack.header.echo_t1) % lay.TIME_MOD for ack, rx, _ in
+                   flow.acks[starts[number]:] if ack.header.dst_conn == number]
+        env.model.require(all(round_trips[number] <= s < round_trips[number] + 8
+                              for s in samples), f"connection {number}: RTT samples {samples} "
+                          f"move the estimate off {round_trips[number]} ns")
+        check_new_pushes(env, flow, number, results[number].pace,
+                         old_due if number == conn else None)
+    env.model.require(peer.pushes[1].offer_ns < old_due < new_due, "the old pacing time does not "
+                      "fall between the first two paced pushes of the new set-up")
+    await finish(env, peer)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_pacing_setup_burst(dut):
+    """Sixteen connections torn down and set up again in one burst within their old waits each
+    send at once."""
+    conns = [(64 + index, 0x300 + index, 900 + 30 * index) for index in range(16)]
+    cwnd = ONE_PACKET // 16
+    conn, peer_id, _ = conns[0]
+    env, peer = await start(dut, 3112, conn, peer_id, cwnd=cwnd, params=STILL)
+    OfferWatch(env)
+    bus = env.regs["u"]
+    peers = {conn: peer}
+    for conn, peer_id, _ in conns[1:]:
+        env.model.set_up("peer", peer_id, conn, False, "u")
+        await connect(env, conn, peer_id, False, cwnd=cwnd)
+        peers[conn] = ScriptPeer(env, conn, peer_id)
+
+    # Pace every connection and leave its third push waiting
+    for conn, _, rtt_ns in conns:
+        flow = peers[conn]
+        flow.on_push = lambda packet, flow=flow, rtt_ns=rtt_ns: (
+            flow.acknowledge_at(packet, rtt_ns) if packet.header.psn == 0 else None)
+        for index in range(3):
+            env.initiator("u").add(conn, lay.OP_PUSH, 64, (conn << 8) + index)
+    await wait_until(env, lambda: all(1 in f.pushes for f in peers.values()), 8000,
+                     "the first paced push of every connection", step=4)
+    old_dues = {}
+    for conn, _, _ in conns:
+        flow = peers[conn]
+        rx_ns = next(rx for a, rx, _ in flow.acks if a.header.dst_conn == conn)
+        result = first_result(flow.pushes[0], rx_ns, cwnd)
+        env.model.require(result.paced and result.pace < QUEUE_HORIZON_NS, f"connection {conn}: "
+                          f"interval {result.pace} ns, expected one within the calendar")
+        old_dues[conn] = flow.pushes[1].offer_ns + result.pace
+    await ClockCycles(env.dut.clk, 200)
+    env.model.require(not [c for c, f in peers.items() if 2 in f.pushes], "a third push left "
+                      "before the teardowns")
+
+    # Tear every connection down, then wait for each to read IDLE
+    burst_ns = env.loop.now_ns()
+    for conn, _, _ in conns:
+        env.model.tearing_down("u", conn)
+        await bus.tear_down(conn)
+    for conn, _, _ in conns:
+        start_cycle = env.loop.cycle
+        while (await bus.read_connection(conn))["state"] != lay.CONN_IDLE:
+            env.model.require(env.loop.cycle - start_cycle < 40_000, f"connection {conn} never "
+                              "IDLE")
+            await ClockCycles(env.dut.clk, 20)
+        env.model.tear_down("u", conn)
+    cocotb.log.info("%d connections torn down in %d ns, first old pacing time %d ns ahead",
+                    len(conns), env.loop.now_ns() - burst_ns,
+                    min(old_dues.values()) - env.loop.now_ns())
+
+    # Set each up again with a window of 128 packets and push at once
+    since = len(env.transmitted["u"])
+    for conn, peer_id, _ in conns:
+        flow = peers[conn]
+        flow.restart()
+        flow.on_push = lambda packet, flow=flow: flow.acknowledge_at(packet, 1000)
+        await connect(env, conn, peer_id, False, cwnd=128 * ONE_PACKET)
+        for index in range(2):
+            env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xF600 + index)
+    await wait_until(env, lambda: env.initiator("u").idle(), 4000, "the new pushes taken")
+    cocotb.log.info("set-ups done, last old pacing time %d ns ahead",
+                    max(old_dues.values()) - env.loop.now_ns())
+    await wait_until(env, lambda: all(len(f.pushes) == 2 for f in peers.values()), 40_000,
+                     "the pushes of every new set-up", step=20)
+    for conn, _, _ in conns:
+        flow = peers[conn]
+        taken = env.model.initiator_txn("u", conn, 0).accept_ns
+        env.model.require(taken < old_dues[conn], f"connection {conn}: new push taken "
+                          f"{taken - old_dues[conn]} ns after the old pacing time")
+        check_new_pushes(env, flow, conn, 0, old_dues[conn])
+    for conn, _, _ in conns:
+        copies = copies_of(env, conn, since)
+        env.model.check(sorted(copies) == [0, 1] and all(len(c) == 1 for c in copies.values()),
+                        f"connection {conn}: copies by PSN after the set-up "
+                        f"{ {psn: len(c) for psn, c in copies.items()} }, expected one each of 0 "
+                        "and 1")
     await finish(env, peer)
 
 
@@ -1077,6 +1368,11 @@ KNOWN_ISSUES = {
     "test_pacing_setup_twice_in_horizon": "the first pushes of the second and third set-ups leave "
                                           "21.6 and 4.0 us after they were taken, within 80 ns of "
                                           "the pacing time of the incarnation before",
+    "test_pacing_setup_paced_longer": "the first push of the new set-up leaves 15.2 us after it "
+                                      "was taken, 65 ns before the old pacing time, while the "
+                                      "three connections started with it leave within 70 ns",
+    "test_pacing_setup_burst": "the first pushes of the 16 new set-ups leave 9.6 to 17.4 us after "
+                               "they were taken, 55 to 80 ns before their old pacing times",
 }
 
 
@@ -1094,6 +1390,10 @@ TESTS = [known(name) for name in [
     "test_pacing_setup_paced_again",
     "test_pacing_setup_twice_in_horizon",
     "test_pacing_setup_others_kept",
+    "test_pacing_setup_outside_calendar",
+    "test_pacing_setup_at_old_slot",
+    "test_pacing_setup_paced_longer",
+    "test_pacing_setup_burst",
     "test_pacing_lateness_at_load",
 ]]
 
