@@ -519,14 +519,14 @@ async def phased_push(env, peer):
     return first, cycle
 
 
-async def resend_delay(env, rx, conn, rto):
-    """Cycles from a push to its resend by the retransmit timeout while the peer is silent."""
+async def resend_delay(env, rx, conn, rto, timer="retransmit timeout"):
+    """Cycles from a push to its resend by the given timer while the peer is silent."""
     peer = await connect(env, conn)
     first, cycle = await phased_push(env, peer)
     psn = first.header.psn
     limit_ns = 2 * rto
     resend, gap = await wait_resend(env, conn, first, limit_ns)
-    check_timeout(env, resend, gap, rto, limit_ns, f"calibration push of PSN {psn}")
+    check_timeout(env, resend, gap, rto, limit_ns, f"calibration push of PSN {psn}", timer)
     env.model.require(resend is not None, f"connection {conn}: no resend to time the NACKs by")
     resend_cycle = sent(env, conn, lay.PT_PUSH, psn)[1][1]
     delay = resend_cycle - cycle
@@ -1036,14 +1036,14 @@ async def wait_resend(env, conn, packet, limit_ns):
     return copies[1][0], since(copies[1][0].header.t1, packet.header.t1)
 
 
-def check_timeout(env, resend, gap, rto, limit_ns, text):
+def check_timeout(env, resend, gap, rto, limit_ns, text, timer="retransmit timeout"):
     if resend is None:
         env.model.check(False, f"{text}: not resent within {limit_ns} ns, expected at the "
-                        f"retransmit timeout of {rto} ns")
+                        f"{timer} of {rto} ns")
         return
     cocotb.log.info("%s: resent %d ns after it left", text, gap)
     env.model.check(rto <= gap <= rto + TIMER_SLACK_NS, f"{text}: resent {gap} ns after it left, "
-                    f"expected at the retransmit timeout of {rto} ns")
+                    f"expected at the {timer} of {rto} ns")
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -1681,6 +1681,510 @@ async def test_cie_nacks_resyncs_lost(dut):
     await end_checks(env)
 
 
+# CIE NACK against a tail-loss probe
+
+# Offsets of the NACK before the probe, in cycles
+PROBE_LEADS = tuple(range(20)) + (24, 32, 48)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nack_before_probe(dut):
+    """A CIE NACK taken 0 to 48 cycles before the probe timer would resend its push, the newest
+    and only packet in flight, ends the push: no copy leaves after it beyond a header already
+    built, the push completes once with CIE and its code, and the resync follows."""
+    env, rx = await start(dut, 6601)
+    probe = 1500
+    await set_params(env, rto_min=PARAM_MAX, probe_min=probe, lost_nack_timeout=PARAM_MAX,
+                     reorder_window=PARAM_MAX)
+
+    # Time the probe on two connections
+    delays = [await resend_delay(env, rx, conn, probe, "probe time") for conn in (110, 111)]
+    env.model.require(len(set(delays)) == 1, f"probe delays {delays} cycles differ at one phase, "
+                      "so the NACK cannot be timed to the cycle")
+
+    # Take the NACK earlier on each new connection
+    copies = {}
+    for index, lead in enumerate(PROBE_LEADS):
+        copies[lead] = await nack_before_resend(env, rx, 112 + index, lead, delays[0])
+    cocotb.log.info("push copies after the NACK, in cycles from it, by lead: %s",
+                    {lead: offsets for lead, offsets in copies.items() if offsets})
+    await end_checks(env)
+
+
+# CIE NACK against a paced resend
+
+# Window at set-up, a quarter packet, so the first ACK paces the connection at four round trips
+QUARTER_PACKET = 1 << 14
+
+# Cycles from the first push to its ACK, which sets a round trip of about 760 ns
+PACED_ACK_CYCLES = 300
+
+# Offsets of the NACK before the paced resend leaves, in cycles
+PACED_LEADS = (0, 4, 8, 9, 10, 12, 16, 20, 24, 28, 32, 40, 48, 64, 160, 300)
+
+
+async def paced_push(env, rx, conn):
+    """Pace a new connection by the ACK of its first push, then send a second push as its first
+    paced packet; returns the peer, that push with its cycle, the interval and the round trip."""
+    peer = await connect(env, conn, cwnd=QUARTER_PACKET, fabric=TARGET_MAX, endpoint=TARGET_MAX)
+    first, cycle = await phased_push(env, peer)
+    delivered(env, peer, first)
+    txn = succeeds(env, peer, first)
+    await wait_cycles(env, cycle + PACED_ACK_CYCLES - env.loop.cycle)
+    psn = first.header.psn
+    ack_ns, _ = await deliver(env, rx, [ack(peer, psn + 1, psn + 1, first.header.t1)],
+                              f"connection {conn}: ACK of the first push")
+    await wait_completed(env, [txn], f"the first push on connection {conn}")
+    state = rue_ref.State(QUARTER_PACKET, QUARTER_PACKET, 0, 0, TARGET_MAX, TARGET_MAX)
+    sample = since(ack_ns % lay.TIME_MOD, first.header.t1)
+    paced = rue_ref.update(RATE, rue_ref.Event(kind=rue_ref.ACK, acked=1, t1=first.header.t1,
+                                               rx_time=ack_ns % lay.TIME_MOD, residence=0,
+                                               state=state))
+    env.model.require(paced.paced, f"the reference does not pace connection {conn}: {paced}")
+
+    # Send the second push, which may leave at once
+    second, second_cycle = await phased_push(env, peer)
+    return peer, second, second_cycle, paced.pace, sample
+
+
+def pacing_early(packet, previous, pace):
+    """Nanoseconds by which a paced packet left before one interval after the previous one."""
+    return pace - (packet.sent_ns - previous.sent_ns)
+
+
+async def paced_resend_delay(env, rx, conn, rto_min):
+    """Cycles from a paced push to its timeout resend, which waits for its pacing time."""
+    peer, second, cycle, pace, sample = await paced_push(env, rx, conn)
+    psn = second.header.psn
+    rto = max(rto_min, 2 * sample)
+    cocotb.log.info("connection %d: round trip %d ns, interval %d ns, retransmit timeout %d ns",
+                    conn, sample, pace, rto)
+    env.model.require(pace > rto + 2 * TIMER_SLACK_NS, f"connection {conn}: interval {pace} ns "
+                      f"is not well past the retransmit timeout of {rto} ns, so the resend would "
+                      "not wait for its pacing time")
+    txn = delivered(env, peer, second)
+    copies = await wait_copies(env, conn, lay.PT_PUSH, psn, 2, int(2 * pace / CYCLE_NS))
+    env.model.require(len(copies) >= 2, f"connection {conn}: push of PSN {psn} not resent within "
+                      f"{2 * pace} ns")
+    resend, resend_cycle = copies[1]
+    early = pacing_early(resend, second, pace)
+    cocotb.log.info("connection %d: resend %d cycles after the push, %d ns after its pacing time",
+                    conn, resend_cycle - cycle, -early)
+    env.model.check(early <= PACE_TOLERANCE_NS, f"connection {conn}: resend left {early} ns "
+                    "before its pacing time")
+
+    # Acknowledge it
+    txn.expected = (lay.ST_SUCCESS, 0, txn.length)
+    await deliver(env, rx, [ack(peer, psn + 1, psn + 1, resend.header.t1)],
+                  f"connection {conn}: ACK of PSN {psn}")
+    await wait_completed(env, [txn], f"the calibration push on connection {conn}")
+    return resend_cycle - cycle, pace
+
+
+async def nack_before_paced_resend(env, rx, conn, lead, delay, code):
+    """Take a CIE NACK lead cycles before the paced resend of its push would leave."""
+    text = f"connection {conn}, NACK {lead} cycles before the paced resend"
+    peer, second, cycle, pace, _ = await paced_push(env, rx, conn)
+    psn, rsn = second.header.psn, second.header.rsn
+    txn = delivered(env, peer, second)
+    txn.expected = (lay.ST_CIE, code, 11)
+
+    # Offer the NACK so that it is taken lead cycles before the resend
+    cie = nack(peer, lay.NK_CIE, second, 0, code=code)
+    env.feed.inject(cie, cycle=cycle + delay - lead)
+    taken = await wait_taken(env, rx, cie, delay + 400, f"{text}: the NACK")
+    env.model.check(taken == cycle + delay - lead, f"{text}: NACK taken at cycle {taken}, "
+                    f"{cycle + delay - taken} cycles before the resend, offered for {lead}")
+
+    # The resync waits for the pacing time too
+    resyncs = await wait_copies(env, conn, lay.PT_RESYNC, psn, 1,
+                                int((2 * pace + TIMER_SLACK_NS) / CYCLE_NS))
+    await wait_cycles(env, 100)
+    check_prompt_completion(env, txn, taken, lay.ST_CIE, code, text)
+    env.model.check(resyncs, f"{text}: no resync within {2 * pace} ns of the NACK")
+    if resyncs:
+        early = pacing_early(resyncs[0][0], second, pace)
+        env.model.check(early <= PACE_TOLERANCE_NS, f"{text}: resync left {early} ns before the "
+                        "pacing time the push set")
+
+    # Close the PSN
+    echo_t1 = resyncs[-1][0].header.t1 if resyncs else second.header.t1
+    _, closed = await deliver(env, rx, [ack(peer, psn + 1, psn + 1, echo_t1)],
+                              f"{text}: ACK of PSN {psn}")
+    await wait_cycles(env, 300)
+    late = sent(env, conn, lay.PT_RESYNC, psn, after=closed + FREE_MARGIN)
+    env.model.check(not late, f"{text}: resync sent at cycles {[c for _, c in late]} after the "
+                    f"ACK at cycle {closed}")
+    copies = [c - taken for _, c in sent(env, conn, lay.PT_PUSH, psn, after=cycle)]
+    cocotb.log.info("%s: push copies %s and resyncs %s cycles after the NACK", text, copies,
+                    [c - taken for _, c in resyncs])
+    late = [offset for offset in copies if offset > BUILT_HEADER_CYCLES]
+    env.model.check(not late, f"{text}: push copies {late} cycles after the NACK was taken, "
+                    f"expected none after {BUILT_HEADER_CYCLES}")
+    await check_error_queue(env, [(reg.EQ_RESYNC_SENT, conn, psn, rsn)], text)
+    level = await free_descriptors(env)
+    env.model.check(level == CFG.pool, f"{text}: DESC_LEVEL {level} after the ACK, expected "
+                    f"{CFG.pool}")
+    return copies
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nack_paced_resend(dut):
+    """On a connection paced at four round trips, a CIE NACK taken 0 to 300 cycles before the
+    timeout resend of its push leaves at its pacing time ends the push: no copy leaves after it
+    beyond a header already built, the push completes once with CIE and its code, and the resync
+    takes the pacing time instead, never before it."""
+    env, rx = await start(dut, 6602)
+    rto_min = 1000
+    await set_params(env, rto_min=rto_min, retx_limit=RETX_LIMIT_MAX, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX, reorder_window=PARAM_MAX)
+    bus = env.regs["u"]
+    await bus.write_ok(reg.RUE_INCREASE, RATE.max_decrease << 16 | RATE.additive_increase)
+    await bus.write_ok(reg.RUE_GAIN, RATE.endpoint_gain << 16 | RATE.fabric_gain)
+    await bus.write_ok(reg.RUE_FLAGS, RATE.once_per_rtt)
+
+    # Time the paced resend on two connections
+    timing = [await paced_resend_delay(env, rx, conn, rto_min) for conn in (120, 121)]
+    env.model.require(len(set(timing)) == 1, f"resend delays and intervals {timing} differ at "
+                      "one phase, so the NACK cannot be timed to the cycle")
+
+    # Take the NACK earlier on each new connection
+    copies = {}
+    for index, lead in enumerate(PACED_LEADS):
+        copies[lead] = await nack_before_paced_resend(env, rx, 122 + index, lead, timing[0][0],
+                                                      code=60 + index)
+    cocotb.log.info("push copies after the NACK, in cycles from it, by lead: %s",
+                    {lead: offsets for lead, offsets in copies.items() if offsets})
+    await end_checks(env)
+
+
+# Stale CIE NACK
+
+# Connections whose pushes step the ITT entries on, and the pushes each is given at once
+FILLER_CONNS = (240, 241, 242, 243)
+FILLER_BATCH = 64
+
+# Pushes tried for one ITT entry, at most
+ENTRY_TRIES = 4
+
+# Rounds as (how the old push ended, new push on another connection)
+STALE_ROUNDS = (("acknowledged", False), ("ended", False), ("acknowledged", True))
+
+
+async def fill_entries(env, fillers, count, text):
+    """Take and free count ITT entries with pushes that the peers acknowledge at once; returns
+    the entry of the last push requested."""
+    last = None
+    while count > 0:
+        size = min(count, FILLER_BATCH * len(fillers))
+        before = {peer.conn: len(sent(env, peer.conn, lay.PT_PUSH)) for peer in fillers}
+        wanted = {peer.conn: 0 for peer in fillers}
+        for index in range(size):
+            conn = fillers[index % len(fillers)].conn
+            env.initiator("u").add(conn, lay.OP_PUSH, 11, env.rng.getrandbits(48))
+            wanted[conn] += 1
+        await wait_until(env, lambda: all(len(sent(env, conn, lay.PT_PUSH)) >= before[conn] + n
+                                          for conn, n in wanted.items()), 20_000,
+                         f"{text}: {size} filler pushes", step=10)
+
+        # Acknowledge them all
+        txns = []
+        for peer in fillers:
+            packets = [p for p, _ in sent(env, peer.conn, lay.PT_PUSH)[before[peer.conn]:]]
+            if not packets:
+                continue
+            for packet in packets:
+                delivered(env, peer, packet)
+                txns.append(succeeds(env, peer, packet))
+            end = packets[-1].header.psn + 1
+            env.feed.inject(ack(peer, end, end, packets[-1].header.t1))
+            if peer is fillers[(size - 1) % len(fillers)]:
+                last = packets[-1].header.itt_idx
+        await wait_completed(env, txns, f"{text}: {size} filler pushes", limit_cycles=20_000)
+        count -= size
+    return last
+
+
+async def push_on_entry(env, rx, peer, fillers, entry, last, text):
+    """Push on a connection until its push takes the given ITT entry, stepping the entries on
+    with filler pushes first; returns the push, which the peer holds unanswered."""
+    for _ in range(ENTRY_TRIES):
+        # Aim at the entry, in case the entries are taken in turn
+        gap = (entry - last - 1) % CFG.pool
+        if gap:
+            last = await fill_entries(env, fillers, gap, text)
+        ((packet, _),) = await push(env, peer, 1, length=11)
+        delivered(env, peer, packet)
+        if packet.header.itt_idx == entry:
+            return packet
+        txn = succeeds(env, peer, packet)
+        last = packet.header.itt_idx
+        psn = packet.header.psn
+        await deliver(env, rx, [ack(peer, psn + 1, psn + 1, packet.header.t1)],
+                      f"{text}: ACK of PSN {psn}, which took ITT entry {last}")
+        await wait_completed(env, [txn], f"{text}: push of PSN {psn}")
+    env.model.fail(f"{text}: no push of connection {peer.conn} took ITT entry {entry} in "
+                   f"{ENTRY_TRIES} tries")
+
+
+async def stale_nack(env, rx, fillers, conn, ended, elsewhere):
+    """A push completes, a new push takes its ITT entry, then a CIE NACK for the old push
+    arrives: the new push still takes an RNR NACK, is retried and completes with success."""
+    text = (f"connection {conn}, old push {ended}, new push on "
+            f"{'another' if elsewhere else 'the same'} connection")
+    peer = await connect(env, conn)
+    ((old, _),) = await push(env, peer, 1, length=11)
+    psn, rsn, entry = old.header.psn, old.header.rsn, old.header.itt_idx
+    txn = delivered(env, peer, old)
+    await wait_cycles(env, 40)
+    if ended == "acknowledged":
+        txn.expected = (lay.ST_SUCCESS, 0, 11)
+        await deliver(env, rx, [ack(peer, psn + 1, psn + 1, old.header.t1)],
+                      f"{text}: ACK of PSN {psn}")
+        resyncs = []
+    else:
+        txn.expected = (lay.ST_CIE, 41, 11)
+        await deliver(env, rx, [nack(peer, lay.NK_CIE, old, 0, code=41)],
+                      f"{text}: CIE NACK of PSN {psn}, code 41")
+        resyncs = await wait_copies(env, conn, lay.PT_RESYNC, psn, 1, PROMPT_CYCLES)
+        env.model.check(resyncs, f"{text}: no resync within {PROMPT_CYCLES} cycles")
+        echo_t1 = resyncs[0][0].header.t1 if resyncs else old.header.t1
+        await deliver(env, rx, [ack(peer, psn + 1, psn + 1, echo_t1)],
+                      f"{text}: ACK of the resync of PSN {psn}")
+    await wait_completed(env, [txn], f"{text}: the old push")
+    cocotb.log.info("%s: old push PSN %d RSN %d on ITT entry %d completed %s", text, psn, rsn,
+                    entry, lay.STATUS_NAMES[txn.completion.status])
+
+    # Let a new push take the entry and stay unanswered
+    other = await connect(env, conn + 1) if elsewhere else peer
+    new = await push_on_entry(env, rx, other, fillers, entry, entry, text)
+    new_psn = new.header.psn
+    new_txn = txn_of(env, other, new)
+    cocotb.log.info("%s: new push PSN %d RSN %d on connection %d took ITT entry %d", text,
+                    new_psn, new.header.rsn, other.conn, entry)
+    await wait_cycles(env, 40)
+    _, taken = await deliver(env, rx, [nack(peer, lay.NK_CIE, old, 0, code=42)],
+                             f"{text}: stale CIE NACK of PSN {psn}, code 42")
+    await wait_cycles(env, PROMPT_CYCLES)
+    env.model.check(new_txn.completion is None, f"{text}: new push completed "
+                    f"{lay.STATUS_NAMES[new_txn.completion.status] if new_txn.completion else ''}"
+                    " before the peer acknowledged it")
+
+    # Answer the new push RNR, so that it is retried after 1 us
+    rnr_ns, _ = await deliver(env, rx, [nack(other, lay.NK_RNR, new, 0, delay=1)],
+                              f"{text}: RNR NACK of PSN {new_psn}, delay 1 us")
+    retries = await wait_copies(env, other.conn, lay.PT_PUSH, new_psn, 1,
+                                int(1000 / CYCLE_NS) + PROMPT_CYCLES, attempt=1)
+    env.model.check(retries, f"{text}: no retry of PSN {new_psn} within 1 us and "
+                    f"{PROMPT_CYCLES} cycles of its RNR NACK")
+    for check_conn, check_psn, before in ((other.conn, new_psn, 0), (conn, psn, len(resyncs))):
+        extra = sent(env, check_conn, lay.PT_RESYNC, check_psn)[before:]
+        env.model.check(not extra, f"{text}: resyncs of PSN {check_psn} on connection "
+                        f"{check_conn} at cycles {[c for _, c in extra]} after the stale NACK at "
+                        f"cycle {taken}")
+
+    # Acknowledge the retry with its receipt
+    new_txn.expected = (lay.ST_SUCCESS, 0, 11)
+    receipt, echo_t1 = None, new.header.t1
+    if retries:
+        retry = retries[0][0]
+        delay = retry.sent_ns - rnr_ns
+        cocotb.log.info("%s: retry of PSN %d sent %d ns after its RNR NACK", text, new_psn, delay)
+        env.model.check(delay >= 1000, f"{text}: retry sent {delay} ns after its RNR NACK, "
+                        "expected 1 us or more")
+        delivered(env, other, retry, retry=1)
+        receipt, echo_t1 = (new_psn, 1), retry.header.t1
+        await wait_cycles(env, 40)
+    await deliver(env, rx, [ack(other, new_psn + 1, new_psn + 1, echo_t1, receipt=receipt)],
+                  f"{text}: ACK of PSN {new_psn}")
+    await wait_completed(env, [new_txn], f"{text}: the new push")
+    expected = [(reg.EQ_RESYNC_SENT, conn, psn, rsn)] if resyncs else []
+    await check_error_queue(env, expected, text)
+    level = await free_descriptors(env)
+    env.model.check(level == CFG.pool, f"{text}: DESC_LEVEL {level} after the ACK, expected "
+                    f"{CFG.pool}")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nack_stale(dut):
+    """A CIE NACK for a push that was acknowledged, or already ended by a CIE NACK and closed,
+    arrives after a new push took the old push's ITT entry, on the same connection or another:
+    the NACK is ignored, so the new push gets no resync, is retried after an RNR NACK and
+    completes with success."""
+    env, rx = await start(dut, 6603)
+    await set_params(env, rto_min=PARAM_MAX, retx_limit=RETX_LIMIT_MAX, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX, reorder_window=PARAM_MAX)
+    fillers = [await connect(env, conn) for conn in FILLER_CONNS]
+    for index, (ended, elsewhere) in enumerate(STALE_ROUNDS):
+        await stale_nack(env, rx, fillers, 130 + 2 * index, ended, elsewhere)
+    await end_checks(env)
+
+
+# Many CIE NACKs, then teardown
+
+MANY_CONNS = (140, 141, 142, 143)
+MANY_PUSHES = 8
+
+
+def check_ended_copies(env, conn, packets, taken, text):
+    """No copy of an ended push leaves after its NACK beyond a header already built."""
+    for packet, cycle in zip(packets, taken):
+        psn = packet.header.psn
+        again = sent(env, conn, lay.PT_PUSH, psn, after=cycle + BUILT_HEADER_CYCLES)
+        env.model.check(not again, f"{text}: push of PSN {psn} sent at cycles "
+                        f"{[c - cycle for _, c in again]} after its NACK, expected none after "
+                        f"{BUILT_HEADER_CYCLES}")
+
+
+async def tear_down(env, conns, text):
+    """Tear connections down back to back, then wait until each reads IDLE."""
+    for conn in conns:
+        env.model.tearing_down("u", conn)
+        await env.regs["u"].tear_down(conn)
+        cocotb.log.info("%s: teardown command of connection %d done at cycle %d", text, conn,
+                        env.loop.cycle)
+    for conn in conns:
+        await wait_state(env, "u", conn, lay.CONN_IDLE)
+        env.model.tear_down("u", conn)
+    cocotb.log.info("%s: connections %s IDLE at cycle %d", text, list(conns), env.loop.cycle)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_cie_nacks_then_teardown(dut):
+    """Eight pushes on each of four connections, every one ended by a CIE NACK, the NACKs of the
+    connections interleaved: each push completes once with CIE and its code and is never resent.
+    Two connections are torn down at once, one after the peer closed every PSN and one with its
+    resyncs in flight. Every descriptor and ITT entry is then back in its pool, and the four
+    connections, set up again, carry pushes that complete with success."""
+    env, rx = await start(dut, 6604)
+    await set_params(env, rto_min=20_000, retx_limit=RETX_LIMIT_MAX, probe_min=PARAM_MAX,
+                     lost_nack_timeout=PARAM_MAX, reorder_window=PARAM_MAX)
+    bus = env.regs["u"]
+    peers = [await connect(env, conn) for conn in MANY_CONNS]
+    pushes = {}
+    for peer in peers:
+        pushes[peer.conn] = [packet for packet, _ in await push(env, peer, MANY_PUSHES, length=11)]
+        for packet in pushes[peer.conn]:
+            delivered(env, peer, packet)
+    await wait_cycles(env, 100)
+
+    # Answer every push in error, the connections taking turns
+    counter = reg.counter_address(reg.CNT_NACK_RECEIVED)
+    counted = await bus.read_ok(counter)
+    nacks = {}
+    for index in range(MANY_PUSHES):
+        for number, peer in enumerate(peers):
+            packet = pushes[peer.conn][index]
+            code = 1 + number * MANY_PUSHES + index
+            txn_of(env, peer, packet).expected = (lay.ST_CIE, code, 11)
+            nacks[packet.header.psn, peer.conn] = nack(peer, lay.NK_CIE, packet, 0, code=code)
+            env.feed.inject(nacks[packet.header.psn, peer.conn])
+    await wait_until(env, lambda: all(taken_at(rx, n) is not None for n in nacks.values()), 2000,
+                     "the block taking every CIE NACK", step=1)
+    text = "32 CIE NACKs"
+    taken = {peer.conn: [taken_at(rx, nacks[p.header.psn, peer.conn]) for p in pushes[peer.conn]]
+             for peer in peers}
+    cocotb.log.info("%s taken at cycles %s", text, taken)
+
+    # Tear the first two down as soon as every NACK is counted
+    while await bus.read_ok(counter) - counted < len(nacks):
+        env.model.require(env.loop.cycle - max(max(t) for t in taken.values()) < 4000,
+                          f"{text}: NACK_RECEIVED never counted every NACK")
+    cocotb.log.info("%s counted by cycle %d", text, env.loop.cycle)
+    await tear_down(env, MANY_CONNS[:2], f"{text}, at once")
+
+    # Wait for the resyncs of the other two, then check the pools
+    closing = MANY_CONNS[2:]
+    await wait_until(env, lambda: all(len(sent(env, conn, lay.PT_RESYNC)) >= MANY_PUSHES
+                                      for conn in closing), 4000, "the resyncs", step=5)
+    held = len(closing) * MANY_PUSHES
+    start_cycle = env.loop.cycle
+    levels = await bus.levels()
+    while levels[:2] != (CFG.pool - held, CFG.pool) and env.loop.cycle - start_cycle < 4000:
+        await wait_cycles(env, 100)
+        levels = await bus.levels()
+    cocotb.log.info("%s: pool levels %s with the resyncs of connections %s in flight, %d "
+                    "cycles after the last resync", text, levels, list(closing),
+                    env.loop.cycle - max(c for conn in closing for _, c in
+                                         sent(env, conn, lay.PT_RESYNC)))
+    env.model.check(levels[:2] == (CFG.pool - held, CFG.pool), f"{text}: DESC_LEVEL and ITT_LEVEL "
+                    f"{levels[:2]} with {held} resyncs in flight, expected "
+                    f"{(CFG.pool - held, CFG.pool)}")
+
+    # Close every PSN of the third, then tear down the last two
+    peer = peers[2]
+    resyncs = sent(env, peer.conn, lay.PT_RESYNC)
+    end = pushes[peer.conn][-1].header.psn + 1
+    _, closed = await deliver(env, rx, [ack(peer, end, end, resyncs[-1][0].header.t1)],
+                              f"ACK of every PSN of connection {peer.conn}")
+    held = MANY_PUSHES
+    level = await free_descriptors(env)
+    while level != CFG.pool - held and env.loop.cycle - closed < 2000:
+        await wait_cycles(env, 100)
+        level = await free_descriptors(env)
+    cocotb.log.info("%s: DESC_LEVEL %d %d cycles after the ACK closed connection %d", text,
+                    level, env.loop.cycle - closed, peer.conn)
+    env.model.check(level == CFG.pool - held, f"{text}: DESC_LEVEL {level} with the {held} "
+                    f"resyncs of connection {closing[1]} in flight, expected {CFG.pool - held}")
+    late = sent(env, peer.conn, lay.PT_RESYNC, after=closed + FREE_MARGIN)
+    env.model.check(not late, f"{text}: resyncs of PSNs {[p.header.psn for p, _ in late]} sent "
+                    f"after the ACK at cycle {closed}")
+    await tear_down(env, closing, f"{text}, after the resyncs")
+    levels = await bus.levels()
+    cocotb.log.info("%s: pool levels %s after every teardown", text, levels)
+    env.model.check(levels == (CFG.pool,) * 3, f"{text}: pool levels (descriptors, ITT, TTT) "
+                    f"{levels} with every connection IDLE, expected {CFG.pool} each")
+
+    # Check every push, those torn down after the NACK for status and code only
+    last_taken = max(max(cycles) for cycles in taken.values())
+    for peer in peers:
+        conn = peer.conn
+        for packet, cycle in zip(pushes[conn], taken[conn]):
+            txn = txn_of(env, peer, packet)
+            done = txn.completion
+            seen = (lay.STATUS_NAMES[done.status], done.code) if done else ("open", "-")
+            env.model.check(seen == ("CIE", txn.expected[1]), f"{text}, connection {conn}: "
+                            f"{txn.name()} completed {seen[0]} code {seen[1]}, expected CIE code "
+                            f"{txn.expected[1]}")
+            if done and conn in closing:
+                env.model.check(cycle < txn.completion_cycle <= last_taken + PROMPT_CYCLES,
+                                f"{text}, connection {conn}: {txn.name()} completed at cycle "
+                                f"{txn.completion_cycle}, its NACK taken at {cycle}, expected "
+                                f"within {PROMPT_CYCLES} cycles of the last NACK at {last_taken}")
+        check_ended_copies(env, conn, pushes[conn], taken[conn], f"{text}, connection {conn}")
+        cocotb.log.info("%s: connection %d resyncs at cycles %s", text, conn,
+                        [c for _, c in sent(env, conn, lay.PT_RESYNC)])
+    entries = [entry[:4] for entry in await bus.error_queue()]
+    cocotb.log.info("%s: error queue %s", text, entries)
+    written = {(code, conn, psn, rsn) for code, conn, psn, rsn in entries}
+    for peer in peers:
+        conn = peer.conn
+        expected = {(reg.EQ_RESYNC_SENT, conn, p.header.psn, p.header.rsn) for p in pushes[conn]}
+        mine = {entry for entry in written if entry[1] == conn}
+        sent_psns = {p.header.psn for p, _ in sent(env, conn, lay.PT_RESYNC)}
+        sent_entries = {entry for entry in expected if entry[2] in sent_psns}
+        env.model.check(mine == sent_entries, f"{text}: error-queue entries of connection {conn} "
+                        f"{sorted(mine)}, expected one EQ_RESYNC_SENT for each resync sent, "
+                        f"{sorted(sent_entries)}")
+    env.model.check(len(entries) == len(written), f"{text}: error queue repeats entries: "
+                    f"{entries}")
+    env.model.assert_clean()
+
+    # Set every connection up again and push on it
+    for index, peer in enumerate(peers):
+        env.model.tear_down("peer", peer.peer_id)
+        peer = peers[index] = await connect(env, peer.conn)
+        packets = [packet for packet, _ in await push(env, peer, 2, length=11)]
+        for packet in packets:
+            delivered(env, peer, packet)
+        txns = [succeeds(env, peer, packet) for packet in packets]
+        end = packets[-1].header.psn + 1
+        await deliver(env, rx, [ack(peer, end, end, packets[-1].header.t1)],
+                      f"ACK of both pushes on connection {peer.conn} after the new set-up")
+        await wait_completed(env, txns, f"the pushes on connection {peer.conn}")
+    await end_checks(env)
+
+
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues: these fail on the design as it stands
@@ -1696,6 +2200,16 @@ KNOWN_ISSUES = {
         "timeout resend lets the push copy leave 9 or 10 cycles after the NACK (2 of 5 leads)",
     "test_cie_nack_retx_limit_7": "with RETX_LIMIT 7, a CIE NACK taken 9 or 10 cycles before the "
         "timeout resend lets the push copy leave 9 or 10 cycles after the NACK (2 of 5 leads)",
+    "test_cie_nack_before_probe": "a CIE NACK taken 9 or 10 cycles before the probe of the newest "
+        "push lets the probe leave 9 or 10 cycles after the NACK (2 of 23 leads)",
+    "test_cie_nack_paced_resend": "on a connection paced at 3,040 ns, a CIE NACK taken 9 to 32 "
+        "cycles before the timeout resend leaves at its pacing time lets the push copy leave at "
+        "that time, 9 to 32 cycles after the NACK, and the resync waits one more interval "
+        "(8 of 16 leads)",
+    "test_cie_nacks_then_teardown": "after 32 CIE NACKs on four connections, 6 first copies keep "
+        "their descriptors: DESC_LEVEL reads 1002 with 16 resyncs in flight, expected 1008, still "
+        "4,270 cycles after the last resync, and 1014 with 8 in flight after the ACK of one "
+        "connection, expected 1016. The teardowns free them",
 }
 
 
@@ -1726,6 +2240,10 @@ TESTS = [
     "test_cie_nack_retx_limit",
     "test_cie_nack_retx_limit_7",
     "test_cie_nacks_resyncs_lost",
+    "test_cie_nack_before_probe",
+    "test_cie_nack_paced_resend",
+    "test_cie_nack_stale",
+    "test_cie_nacks_then_teardown",
 ]
 
 
