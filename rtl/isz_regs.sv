@@ -55,6 +55,8 @@ module isz_regs #(
     output logic                                     teardown_valid,
     input  logic                                     teardown_ready,
     output isz_pkg::conn_t                           teardown_conn,
+    output logic                                     setup_valid,
+    output isz_pkg::conn_t                           setup_conn,
     // Status inputs
     input  isz_pkg::cnt_evt_t                        cnt,
     input  logic                    [  NUM_ERRQ-1:0] errq_valid,
@@ -463,6 +465,10 @@ module isz_regs #(
 
   assign teardown_valid = (cmd_state == CMD_WALK);
   assign teardown_conn  = cmd_conn;
+
+  // Name each set-up as it is applied, so the scheduler can take the connection out of its calendar
+  assign setup_valid = rel_valid && setup_done;
+  assign setup_conn  = cmd_conn;
 
   assign wr_done  = wr_command ? (cmd_state == CMD_RESPOND) : wr_valid;
   assign wr_error = wr_command ? cmd_refused : !wr_known;

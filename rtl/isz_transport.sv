@@ -462,6 +462,8 @@ module isz_transport #(
   logic        teardown_valid;
   logic        teardown_ready;
   conn_t       teardown_conn;
+  logic        setup_valid;
+  conn_t       setup_conn;
 
   logic        reclaim_valid;
   logic        reclaim_ready;
@@ -804,6 +806,8 @@ module isz_transport #(
       .tx_init_done    (tx_init_done),
       .now             (now_ns),
       .params          (params),
+      .setup_valid     (setup_valid),
+      .setup_conn      (setup_conn),
       .wake_valid      (wake_valid),
       .wake_ready      (wake_ready),
       .wake            (wake),
@@ -907,6 +911,8 @@ module isz_transport #(
       .teardown_valid(teardown_valid),
       .teardown_ready(teardown_ready),
       .teardown_conn (teardown_conn),
+      .setup_valid   (setup_valid),
+      .setup_conn    (setup_conn),
       .cnt           (cnt),
       .errq_valid    (errq_valid),
       .errq          (errq),

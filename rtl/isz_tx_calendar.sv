@@ -2,10 +2,14 @@
 
 module isz_tx_calendar #(
     parameter isz_pkg::cfg_t CFG = isz_pkg::CFG_DEFAULT,
+    localparam int CONNS = CFG.conns,
+    localparam int ADDR_W = $clog2(CONNS),
     localparam int SLOTS = CFG.cal_slots,
     localparam int SLOT_NS = CFG.cal_slot_ns,
     localparam int SLOT_W = $clog2(SLOTS),
-    localparam int SHIFT = $clog2(SLOT_NS)
+    localparam int SHIFT = $clog2(SLOT_NS),
+    localparam int SWEEP = CONNS > SLOTS ? CONNS : SLOTS,
+    localparam int SWEEP_W = $clog2(SWEEP)
 ) (
     input  logic           clk,
     input  logic           rst_n,
@@ -19,12 +23,10 @@ module isz_tx_calendar #(
     output logic           insert_ready,
     input  isz_pkg::conn_t insert_conn,
     input  isz_pkg::t1_t   insert_due,
-    output logic           link_valid,
-    output isz_pkg::conn_t link_addr,
-    output isz_pkg::conn_t link_data,
-    output logic           splice_valid,
-    output isz_pkg::conn_t splice_head,
-    output isz_pkg::conn_t splice_tail,
+    input  logic           lift_valid,
+    input  isz_pkg::conn_t lift_conn,
+    output logic           ready_valid,
+    output isz_pkg::conn_t ready_conn,
     output logic           far_tick
 );
 
@@ -36,15 +38,36 @@ module isz_tx_calendar #(
   localparam t1_t SPLICE_LEAD = t1_t'(SPLICE_LEAD_NS);
 
   typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [ADDR_W:0] node_addr_t;
+
+  // Every connection owns two nodes, so a copy passed over by a lift can stay in its slot while
+  // the other copy is placed again
+  typedef struct packed {
+    logic  copy;
+    conn_t conn;
+  } node_t;
 
   typedef struct packed {
     logic  valid;
-    conn_t head;
-    conn_t tail;
+    node_t head;
+    node_t tail;
   } slot_entry_t;
 
-  // Clear every entry after reset
-  logic [SLOT_W:0] sweep_addr;
+  // Copies of a connection in the calendar. A used copy that is not live is stale and is dropped
+  // when it is drained. Pending means that both copies are stale and the connection leaves with
+  // whichever is drained first.
+  typedef struct packed {
+    logic       pending;
+    logic [1:0] used;
+    logic [1:0] live;
+  } place_t;
+
+  function automatic node_addr_t node_addr(node_t node);
+    return {node.copy, node.conn[ADDR_W-1:0]};
+  endfunction
+
+  // Clear the slots and places after reset
+  logic [SWEEP_W:0] sweep_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,7 +75,7 @@ module isz_tx_calendar #(
       cal_init_done <= 1'b0;
     end else if (!cal_init_done) begin
       sweep_addr <= sweep_addr + 1'b1;
-      if (sweep_addr == (SLOT_W + 1)'(SLOTS - 1)) cal_init_done <= 1'b1;
+      if (sweep_addr == (SWEEP_W + 1)'(SWEEP - 1)) cal_init_done <= 1'b1;
     end
   end
 
@@ -68,15 +91,10 @@ module isz_tx_calendar #(
   t1_t           cursor_start;
   t1_t           splice_time;
   logic          splice_due;
-  logic          s0_splice;
-  logic          s0_insert;
   t1_t           now_low;
 
-  assign now_low      = now[T1_W-1:0];
-  assign splice_due   = cursor_state == CURSOR_RUN && t1_before_eq(splice_time, now_low);
-  assign s0_splice    = splice_due;
-  assign insert_ready = cursor_state == CURSOR_RUN && !splice_due;
-  assign s0_insert    = insert_valid && insert_ready;
+  assign now_low    = now[T1_W-1:0];
+  assign splice_due = cursor_state == CURSOR_RUN && t1_before_eq(splice_time, now_low);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,7 +116,7 @@ module isz_tx_calendar #(
           cursor_state <= CURSOR_RUN;
         end
         default: begin
-          if (s0_splice) begin
+          if (splice_due) begin
             cursor_slot  <= cursor_slot + 1'b1;
             cursor_start <= cursor_start + SLOT_STEP;
             splice_time  <= splice_time + SLOT_STEP;
@@ -109,7 +127,50 @@ module isz_tx_calendar #(
   end
 
   // Tick every half horizon for the far list
-  assign far_tick = s0_splice && cursor_slot[SLOT_W-2:0] == '0;
+  assign far_tick = splice_due && cursor_slot[SLOT_W-2:0] == '0;
+
+  // Hold a set-up for one cycle, then lift ahead of every other place operation
+  logic  lift_held;
+  conn_t lift_held_conn;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lift_held      <= 1'b0;
+      lift_held_conn <= '0;
+    end else begin
+      lift_held      <= lift_valid;
+      lift_held_conn <= lift_conn;
+    end
+  end
+
+  // Due list of spliced slots, in the calendar's link RAM
+  logic  due_valid;
+  node_t due_head;
+  logic  due_append;
+  node_t due_link_rdata;
+  logic  due_link_we;
+  node_t due_link_waddr;
+  node_t due_link_wdata;
+
+  // Pick one slot operation and one place operation a cycle
+  logic  s0_splice;
+  logic  s0_insert;
+  logic  s0_lift;
+  logic  s0_drain;
+  slot_t s0_slot;
+  conn_t s0_conn;
+
+  assign s0_splice    = splice_due;
+  assign s0_lift      = lift_held;
+  assign s0_drain     = due_valid && !lift_held;
+  assign insert_ready = cursor_state == CURSOR_RUN && !splice_due && !lift_held && !due_valid;
+  assign s0_insert    = insert_valid && insert_ready;
+
+  always_comb begin
+    s0_conn = insert_conn;
+    if (s0_lift) s0_conn = lift_held_conn;
+    else if (s0_drain) s0_conn = due_head.conn;
+  end
 
   // Pick the slot of an insert, clamped to the horizon
   t1_t   ahead;
@@ -118,7 +179,6 @@ module isz_tx_calendar #(
   t1_t   rounded;
   // verilator lint_on UNUSEDSIGNAL
   slot_t insert_slot;
-  slot_t s0_slot;
 
   assign ahead   = insert_due - cursor_start;
   assign rounded = insert_due + SLOT_STEP - 1'b1;
@@ -131,23 +191,32 @@ module isz_tx_calendar #(
 
   assign s0_slot = s0_splice ? cursor_slot : insert_slot;
 
-  // Hold the operation for the slot read
-  logic  s1_valid;
+  // Hold the operations for the RAM reads
   logic  s1_splice;
+  logic  s1_insert;
+  logic  s1_lift;
+  logic  s1_drain;
   slot_t s1_slot;
   conn_t s1_conn;
+  logic  s1_copy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid  <= 1'b0;
       s1_splice <= 1'b0;
+      s1_insert <= 1'b0;
+      s1_lift   <= 1'b0;
+      s1_drain  <= 1'b0;
       s1_slot   <= '0;
       s1_conn   <= '0;
+      s1_copy   <= 1'b0;
     end else begin
-      s1_valid  <= s0_splice || s0_insert;
       s1_splice <= s0_splice;
+      s1_insert <= s0_insert;
+      s1_lift   <= s0_lift;
+      s1_drain  <= s0_drain;
       s1_slot   <= s0_slot;
-      s1_conn   <= insert_conn;
+      s1_conn   <= s0_conn;
+      s1_copy   <= due_head.copy;
     end
   end
 
@@ -161,8 +230,9 @@ module isz_tx_calendar #(
   logic        s1_write;
 
   isz_ram_1r1w #(
-      .DEPTH(SLOTS),
-      .WIDTH($bits(slot_entry_t))
+      .DEPTH         (SLOTS),
+      .WIDTH         ($bits(slot_entry_t)),
+      .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_slots (
       .clk  (clk),
       .re   (s0_splice || s0_insert),
@@ -177,7 +247,7 @@ module isz_tx_calendar #(
   assign ram_waddr = cal_init_done ? s1_slot : sweep_addr[SLOT_W-1:0];
   assign ram_wdata = cal_init_done ? s1_entry_next : '0;
 
-  // Forward the write of the previous operation
+  // Forward the slot write of the previous operation
   logic        forward_valid;
   slot_t       forward_slot;
   slot_entry_t forward_entry;
@@ -196,31 +266,147 @@ module isz_tx_calendar #(
 
   assign s1_entry = forward_valid && forward_slot == s1_slot ? forward_entry : ram_rdata;
 
-  // Splice a due slot, or push a connection at the slot head because order within a slot is free
+  // Place RAM
+  place_t place_rdata;
+  place_t s1_place;
+  place_t s1_place_next;
+  logic   s1_place_write;
+
+  isz_ram_1r1w #(
+      .DEPTH         (CONNS),
+      .WIDTH         ($bits(place_t)),
+      .MACRO_MIN_BITS(MACRO_MIN_BITS)
+  ) u_places (
+      .clk  (clk),
+      .re   (s0_lift || s0_drain || s0_insert),
+      .raddr(s0_conn[ADDR_W-1:0]),
+      .rdata(place_rdata),
+      .we   (!cal_init_done || s1_place_write),
+      .waddr(cal_init_done ? s1_conn[ADDR_W-1:0] : sweep_addr[ADDR_W-1:0]),
+      .wdata(cal_init_done ? s1_place_next : '0)
+  );
+
+  // Forward the place write of the previous operation
+  logic   place_forward_valid;
+  conn_t  place_forward_conn;
+  place_t place_forward;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_forward_valid <= 1'b0;
+      place_forward_conn  <= '0;
+      place_forward       <= '0;
+    end else begin
+      place_forward_valid <= s1_place_write;
+      place_forward_conn  <= s1_conn;
+      place_forward       <= s1_place_next;
+    end
+  end
+
+  assign s1_place = place_forward_valid && place_forward_conn == s1_conn ? place_forward :
+                    place_rdata;
+
+  // Take a free copy for an insert
+  logic  s1_copy_free;
+  node_t s1_node;
+
+  assign s1_copy_free = s1_place.used != 2'b11;
+  assign s1_node      = '{copy: s1_place.used[0], conn: s1_conn};
+
+  // Update the places, and hand the connection of a live copy or a lift to the ready list
+  logic s1_hand;
+
+  always_comb begin
+    s1_place_next  = s1_place;
+    s1_place_write = 1'b0;
+    s1_hand        = 1'b0;
+    if (s1_lift) begin
+      s1_hand                = s1_place.live != '0 || s1_place.pending;
+      s1_place_write         = 1'b1;
+      s1_place_next.live     = '0;
+      s1_place_next.pending  = 1'b0;
+    end else if (s1_drain) begin
+      s1_hand                        = s1_place.live[s1_copy] || s1_place.pending;
+      s1_place_write                 = 1'b1;
+      s1_place_next.used[s1_copy]    = 1'b0;
+      s1_place_next.live[s1_copy]    = 1'b0;
+      s1_place_next.pending          = 1'b0;
+    end else if (s1_insert) begin
+      s1_place_write = 1'b1;
+      if (s1_copy_free) begin
+        s1_place_next.used[s1_node.copy] = 1'b1;
+        s1_place_next.live[s1_node.copy] = 1'b1;
+      end else begin
+        s1_place_next.pending = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_valid <= 1'b0;
+      ready_conn  <= '0;
+    end else begin
+      ready_valid <= s1_hand;
+      ready_conn  <= s1_conn;
+    end
+  end
+
+  // Move a due slot to the due list, or push a node at the slot head because order within a
+  // slot is free
+  logic link_write;
+
   always_comb begin
     s1_write      = 1'b0;
     s1_entry_next = s1_entry;
-    splice_valid  = 1'b0;
-    link_valid    = 1'b0;
-    if (s1_valid && s1_splice) begin
-      splice_valid        = s1_entry.valid;
+    due_append    = 1'b0;
+    link_write    = 1'b0;
+    if (s1_splice) begin
+      due_append          = s1_entry.valid;
       s1_write            = s1_entry.valid;
       s1_entry_next.valid = 1'b0;
-    end else if (s1_valid) begin
-      link_valid = s1_entry.valid;
+    end else if (s1_insert && s1_copy_free) begin
+      link_write = s1_entry.valid;
       s1_write = 1'b1;
       s1_entry_next = '{
           valid: 1'b1,
-          head: s1_conn,
-          tail: s1_entry.valid ? s1_entry.tail : s1_conn
+          head: s1_node,
+          tail: s1_entry.valid ? s1_entry.tail : s1_node
       };
     end
   end
 
-  assign splice_head = s1_entry.head;
-  assign splice_tail = s1_entry.tail;
-  assign link_addr   = s1_conn;
-  assign link_data   = s1_entry.head;
+  isz_tx_list #(
+      .T(node_t)
+  ) u_due (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .valid      (due_valid),
+      .head       (due_head),
+      .pop        (s0_drain),
+      .link_rdata (due_link_rdata),
+      .append     (due_append),
+      .append_head(s1_entry.head),
+      .append_tail(s1_entry.tail),
+      .link_we    (due_link_we),
+      .link_waddr (due_link_waddr),
+      .link_wdata (due_link_wdata)
+  );
+
+  // Link RAM of the slot chains and the due list
+  isz_ram_1r1w #(
+      .DEPTH         (2 * CONNS),
+      .WIDTH         ($bits(node_t)),
+      .MACRO_MIN_BITS(MACRO_MIN_BITS)
+  ) u_links (
+      .clk  (clk),
+      .re   (s0_drain),
+      .raddr(node_addr(due_head)),
+      .rdata(due_link_rdata),
+      .we   (due_link_we || link_write),
+      .waddr(due_link_we ? node_addr(due_link_waddr) : node_addr(s1_node)),
+      .wdata(due_link_we ? due_link_wdata : s1_entry.head)
+  );
 
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random
@@ -235,13 +421,42 @@ module isz_tx_calendar #(
     assert (SLOTS == (1 << SLOT_W));
   end
 
-  a_one_request :
+  logic s1_place_op;
+
+  assign s1_place_op = s1_lift || s1_drain || s1_insert;
+
+  a_one_place_operation :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !(splice_valid && link_valid));
+      $onehot0({s1_lift, s1_drain, s1_insert}));
+
+  a_one_slot_operation :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(s1_splice && s1_insert));
+
+  a_one_link_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(due_link_we && link_write));
+
+  a_live_copies_used :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s1_place_op |-> (s1_place.live & ~s1_place.used) == '0 && s1_place.live != 2'b11);
+
+  a_pending_when_both_stale :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s1_place_op && s1_place.pending |-> s1_place.used == 2'b11 && s1_place.live == '0);
+
+  a_drain_of_used_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s1_drain |-> s1_place.used[s1_copy]);
+
+  a_insert_of_waiting_connection :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s1_insert |-> s1_place.live == '0 && !s1_place.pending);
+
+  a_lift_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lift_valid |-> cal_init_done);
 
   a_splice_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      s0_splice |=> cursor_slot == $past(
+      splice_due |=> cursor_slot == $past(
       cursor_slot
   ) + 1'b1);
 

@@ -1,31 +1,31 @@
 // Linked list head and tail
 
-module isz_tx_list (
-    input  logic           clk,
-    input  logic           rst_n,
-    output logic           valid,
-    output isz_pkg::conn_t head,
-    input  logic           pop,
-    input  isz_pkg::conn_t link_rdata,
-    input  logic           append,
-    input  isz_pkg::conn_t append_head,
-    input  isz_pkg::conn_t append_tail,
-    output logic           link_we,
-    output isz_pkg::conn_t link_waddr,
-    output isz_pkg::conn_t link_wdata
+module isz_tx_list #(
+    parameter type T = isz_pkg::conn_t
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic valid,
+    output T     head,
+    input  logic pop,
+    input  T     link_rdata,
+    input  logic append,
+    input  T     append_head,
+    input  T     append_tail,
+    output logic link_we,
+    output T     link_waddr,
+    output T     link_wdata
 );
 
-  import isz_pkg::*;
-
-  logic  valid_q;
-  conn_t head_q;
-  conn_t tail_q;
-  logic  from_ram;
-  logic  emptied;
-  logic  valid_next;
-  conn_t head_next;
-  conn_t tail_next;
-  logic  from_ram_next;
+  logic valid_q;
+  T     head_q;
+  T     tail_q;
+  logic from_ram;
+  logic emptied;
+  logic valid_next;
+  T     head_next;
+  T     tail_next;
+  logic from_ram_next;
 
   // Take the head from the link read after a pop
   assign head    = from_ram ? link_rdata : head_q;

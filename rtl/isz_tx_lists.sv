@@ -36,12 +36,8 @@ module isz_tx_lists #(
     input  logic                                    insert_ready,
     output isz_pkg::conn_t                          insert_conn,
     output isz_pkg::t1_t                            insert_due,
-    input  logic                                    cal_link_valid,
-    input  isz_pkg::conn_t                          cal_link_addr,
-    input  isz_pkg::conn_t                          cal_link_data,
-    input  logic                                    splice_valid,
-    input  isz_pkg::conn_t                          splice_head,
-    input  isz_pkg::conn_t                          splice_tail
+    input  logic                                    cal_ready_valid,
+    input  isz_pkg::conn_t                          cal_ready_conn
 );
 
   import isz_pkg::*;
@@ -135,7 +131,6 @@ module isz_tx_lists #(
   logic  ready_pop;
   logic  ready_append;
   conn_t ready_append_head;
-  conn_t ready_append_tail;
   logic  ready_link_we;
   conn_t ready_link_waddr;
   conn_t ready_link_wdata;
@@ -172,7 +167,7 @@ module isz_tx_lists #(
       .link_rdata (data_link_rdata),
       .append     (ready_append),
       .append_head(ready_append_head),
-      .append_tail(ready_append_tail),
+      .append_tail(ready_append_head),
       .link_we    (ready_link_we),
       .link_waddr (ready_link_waddr),
       .link_wdata (ready_link_wdata)
@@ -283,18 +278,18 @@ module isz_tx_lists #(
     end
   end
 
-  // Share the link write port, calendar first
+  // Share the list appends, calendar first
   logic data_op_list;
 
-  assign move_take = move_valid && !cal_link_valid && !splice_valid;
+  assign move_take = move_valid && !cal_ready_valid;
   assign data_op_list = data_op_valid && data_op_outcome != FIN_CALENDAR;
   assign data_op_ready     = data_op_outcome == FIN_CALENDAR ? insert_ready :
-                             !cal_link_valid && !splice_valid && !move_valid;
+                             !cal_ready_valid && !move_valid;
 
-  assign ready_append      = splice_valid || move_take ||
+  assign ready_append      = cal_ready_valid || move_take ||
                              (data_op_list && data_op_ready && data_op_outcome == FIN_REQUEUE);
-  assign ready_append_head = splice_valid ? splice_head : move_take ? move_conn : data_op_conn;
-  assign ready_append_tail = splice_valid ? splice_tail : move_take ? move_conn : data_op_conn;
+  assign ready_append_head = cal_ready_valid ? cal_ready_conn :
+                             move_take ? move_conn : data_op_conn;
   assign pool_data_append = data_op_list && data_op_ready && data_op_outcome == FIN_POOL_DATA;
   assign pool_req_append = data_op_list && data_op_ready && data_op_outcome == FIN_POOL_REQ;
 
@@ -306,10 +301,7 @@ module isz_tx_lists #(
     data_link_we    = 1'b1;
     data_link_waddr = ready_link_waddr;
     data_link_wdata = ready_link_wdata;
-    if (cal_link_valid) begin
-      data_link_waddr = cal_link_addr;
-      data_link_wdata = cal_link_data;
-    end else if (pool_data_link_we) begin
+    if (pool_data_link_we) begin
       data_link_waddr = pool_data_link_waddr;
       data_link_wdata = pool_data_link_wdata;
     end else if (pool_req_link_we) begin
@@ -437,6 +429,10 @@ module isz_tx_lists #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       data_claim |-> on_data_list[event_conn[ADDR_W-1:0]]);
 
+  a_calendar_hands_listed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cal_ready_valid |-> on_data_list[cal_ready_conn[ADDR_W-1:0]]);
+
   a_move_from_data_list :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       move_take |-> on_data_list[move_conn[ADDR_W-1:0]]);
@@ -453,13 +449,9 @@ module isz_tx_lists #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ack_op_valid |-> ack_op_outcome == FIN_REQUEUE);
 
-  a_one_calendar_request :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !(cal_link_valid && splice_valid));
-
   a_one_link_write :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
-      {cal_link_valid, ready_link_we, pool_data_link_we, pool_req_link_we}
+      {ready_link_we, pool_data_link_we, pool_req_link_we}
   ));
 
   a_event_stable :

@@ -11,6 +11,8 @@ module isz_tx_sched #(
     output logic                                             tx_init_done,
     input  isz_pkg::time_t                                   now,
     input  isz_pkg::params_t                                 params,
+    input  logic                                             setup_valid,
+    input  isz_pkg::conn_t                                   setup_conn,
     input  logic                  [                     3:0] wake_valid,
     output logic                  [                     3:0] wake_ready,
     input  isz_pkg::wake_t        [                     3:0] wake,
@@ -192,12 +194,8 @@ module isz_tx_sched #(
   logic                  insert_ready;
   conn_t                 insert_conn;
   t1_t                   insert_due;
-  logic                  cal_link_valid;
-  conn_t                 cal_link_addr;
-  conn_t                 cal_link_data;
-  logic                  splice_valid;
-  conn_t                 splice_head;
-  conn_t                 splice_tail;
+  logic                  cal_ready_valid;
+  conn_t                 cal_ready_conn;
   logic                  far_tick;
 
   assign tx_init_done = lists_init_done && cal_init_done && rate_init_done;
@@ -232,12 +230,8 @@ module isz_tx_sched #(
       .insert_ready   (insert_ready),
       .insert_conn    (insert_conn),
       .insert_due     (insert_due),
-      .cal_link_valid (cal_link_valid),
-      .cal_link_addr  (cal_link_addr),
-      .cal_link_data  (cal_link_data),
-      .splice_valid   (splice_valid),
-      .splice_head    (splice_head),
-      .splice_tail    (splice_tail)
+      .cal_ready_valid(cal_ready_valid),
+      .cal_ready_conn (cal_ready_conn)
   );
 
   isz_tx_calendar #(
@@ -252,12 +246,10 @@ module isz_tx_sched #(
       .insert_ready (insert_ready),
       .insert_conn  (insert_conn),
       .insert_due   (insert_due),
-      .link_valid   (cal_link_valid),
-      .link_addr    (cal_link_addr),
-      .link_data    (cal_link_data),
-      .splice_valid (splice_valid),
-      .splice_head  (splice_head),
-      .splice_tail  (splice_tail),
+      .lift_valid   (setup_valid && init_done),
+      .lift_conn    (setup_conn),
+      .ready_valid  (cal_ready_valid),
+      .ready_conn   (cal_ready_conn),
       .far_tick     (far_tick)
   );
 

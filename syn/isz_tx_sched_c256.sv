@@ -7,6 +7,8 @@ module isz_tx_sched_c256 (
     output logic                                             tx_init_done,
     input  isz_pkg::time_t                                   now,
     input  isz_pkg::params_t                                 params,
+    input  logic                                             setup_valid,
+    input  isz_pkg::conn_t                                   setup_conn,
     input  logic                  [                     3:0] wake_valid,
     output logic                  [                     3:0] wake_ready,
     input  isz_pkg::wake_t        [                     3:0] wake,

@@ -46,6 +46,8 @@ module tb_regs #(
     output logic                                     teardown_valid,
     input  logic                                     teardown_ready,
     output isz_pkg::conn_t                           teardown_conn,
+    output logic                                     setup_valid,
+    output isz_pkg::conn_t                           setup_conn,
     // Status inputs
     input  isz_pkg::cnt_evt_t                        cnt,
     input  logic                    [  NUM_ERRQ-1:0] errq_valid,
@@ -104,6 +106,8 @@ module tb_regs #(
       .teardown_valid(teardown_valid),
       .teardown_ready(teardown_ready),
       .teardown_conn (teardown_conn),
+      .setup_valid   (setup_valid),
+      .setup_conn    (setup_conn),
       .cnt           (cnt),
       .errq_valid    (errq_valid),
       .errq          (errq),

@@ -462,6 +462,7 @@ class Bench:
         self.granted_slots = {}
         self.granting_slot = None
         self.modifications = deque()
+        self.setups = deque()
         self.desc = Pool("desc", DESC, DESC_ENTRIES, 0.7)
         self.itt = Pool("itt", ITT, ITT_ENTRIES, 0.7)
         self.ttt = Pool("ttt", TTT, TTT_ENTRIES, 0.7)
@@ -561,6 +562,24 @@ class Bench:
     def modify(self, conn, change, wake_data=False, wake_ack=False):
         self.modifications.append((conn, change, wake_data, wake_ack))
 
+    def set_up(self, conn, gen, count):
+        """Set the connection up again with a new generation and count pushes, as the
+        register unit does, and name it on the set-up port in the cycle of the change."""
+        ctx = self.active_ctx(conn)
+        ctx["ctl"]["gen"] = gen
+        pushes = self.queue_itt(conn, ctx, OP_PUSH, count, self.rng.randrange(PSN_MOD))
+        ctx["txn"]["push_q"] = self.as_list(pushes)
+        model = self.model
+
+        def change(target):
+            for name, segment in ctx.items():
+                target[name] = copy.deepcopy(segment)
+            for table in (model.send_order, model.retx, model.pull_q, model.rnr_q,
+                          model.pull_data_q):
+                table[conn] = []
+            model.push_q[conn] = list(pushes)
+        self.setups.append((conn, change))
+
     def result(self, conn, gen, cwnd, pace, paced):
         self.results.append({"conn": conn, "gen": gen, "cwnd": cwnd, "pace": pace,
                              "paced": paced})
@@ -593,6 +612,8 @@ class Bench:
         dut = self.dut
         dut.init_done.value = 0
         dut.now.value = self.now
+        dut.setup_valid.value = 0
+        dut.setup_conn.value = 0
         dut.wake_valid.value = 0
         dut.wake.value = 0
         dut.res_valid.value = 0
@@ -688,6 +709,14 @@ class Bench:
                 break
             seen.add(conn)
         self.apply_modifications(granting)
+        setup = None
+        if self.setups and self.setups[0][0] not in self.locked and self.setups[0][0] != granting:
+            setup = self.setups.popleft()
+            setup[1](self.ctx[setup[0]])
+            setup[1](self.model.ctx[setup[0]])
+            self.last_activity = self.cycle
+        dut.setup_valid.value = int(setup is not None)
+        dut.setup_conn.value = setup[0] if setup else 0
         dut.acq_ready.value = int(self.tx_init and self.held < MAX_HELD and
                                   self.rng.random() < self.acq_ready_rate)
         dut.acq_slot.value = self.free_slot()
@@ -830,7 +859,7 @@ class Bench:
         self.last_activity = self.cycle
         while True:
             await self.step()
-            busy = (self.modifications or self.acquires or self.locked or
+            busy = (self.modifications or self.setups or self.acquires or self.locked or
                     any(self.wakes) or self.results)
             if busy:
                 self.last_activity = self.cycle
@@ -1692,6 +1721,85 @@ async def paced_crowd(dut):
             bench.fail(f"conn {conn} sent {bench.model.data_packets[conn]} of 16")
     bench.check_final()
     bench.finish("paced_crowd")
+
+
+@cocotb.test()
+async def setup_lift(dut):
+    """A set-up takes its connection out of the calendar, and a new pacing time is kept."""
+    bench = Bench(dut, seed=717)
+    bench.tx_ready_rate = 0.9
+    await bench.start()
+    await bench.wait_init()
+    conn, neighbour = 7, 8
+    for each in (conn, neighbour):
+        ctx = bench.active_ctx(each)
+        pushes = bench.queue_itt(each, ctx, OP_PUSH, 3, bench.rng.randrange(PSN_MOD))
+        ctx["txn"]["push_q"] = bench.as_list(pushes)
+        bench.add_conn(each, ctx)
+        bench.model.push_q[each] = list(pushes)
+        bench.result(each, 1, CWND_ONE, 8000, 1)
+        bench.model.rate[each] = {"gen": 1, "cwnd": CWND_ONE, "paced": 1}
+    await bench.run(20)
+    bench.wake(conn, 0)
+    bench.wake(neighbour, 0)
+
+    async def wait_sent(count, cycles, what):
+        for _ in range(cycles):
+            if bench.model.data_packets[conn] >= count:
+                return bench.now
+            await bench.step()
+        raise AssertionError(f"conn {conn}: {what} not sent within {cycles} cycles, "
+                             f"{bench.model.data_packets[conn]} pushes in all, first errors "
+                             f"{bench.errors[:3]}")
+
+    await wait_sent(1, 2000, "the first paced push")
+    first = bench.model.offer_times[conn][0]
+    await bench.run(400)
+
+    # Set up in the wait for the slot 8 us ahead, and push at once
+    bench.set_up(conn, 2, 3)
+    bench.model.rate[conn] = None
+    bench.wake(conn, 0)
+    setup_ns = bench.now
+    log(f"set up again {setup_ns - first} ns after the first paced push, 8000 ns interval")
+    done = await wait_sent(4, 2000, "the pushes of the second set-up")
+    log(f"pushes of the second set-up sent {done - setup_ns} ns after it")
+    if done - setup_ns > 1000:
+        bench.fail(f"pushes of the second set-up took {done - setup_ns} ns")
+
+    # Pace the next set-up at 1200 ns while the stale copy still waits for its slot
+    bench.set_up(conn, 3, 4)
+    bench.result(conn, 3, CWND_ONE, 1200, 1)
+    bench.model.rate[conn] = {"gen": 3, "cwnd": CWND_ONE, "paced": 1}
+    bench.wake(conn, 0)
+    await wait_sent(6, 2000, "two paced pushes of the third set-up")
+    times = bench.model.offer_times[conn][4:6]
+    gap = times[1] - times[0]
+    log(f"third set-up paced at 1200 ns, second push {gap} ns after the first, "
+        f"{times[1] - first} ns after the first push of the first set-up")
+    if not 1200 <= gap <= 1400:
+        bench.fail(f"paced again within the old wait: gap {gap} ns for an interval of 1200 ns")
+
+    # Set up a fourth time with both copies waiting in their slots
+    bench.set_up(conn, 4, 3)
+    bench.result(conn, 4, CWND_ONE, 1000, 1)
+    bench.model.rate[conn] = {"gen": 4, "cwnd": CWND_ONE, "paced": 1}
+    bench.wake(conn, 0)
+    done = await wait_sent(9, 8000, "the pushes of the fourth set-up")
+    times = bench.model.offer_times[conn][6:9]
+    log(f"fourth set-up, gaps {[after - before for before, after in zip(times, times[1:])]} ns, "
+        f"last push {done - first} ns after the first push of the first set-up")
+    for before, after in zip(times, times[1:]):
+        if after - before < 1000:
+            bench.fail(f"fourth set-up: gap {after - before} ns below 1000 ns")
+
+    # The neighbour keeps its own pacing throughout
+    await bench.settle(quiet=4000, limit=40_000)
+    times = bench.model.offer_times[neighbour]
+    if len(times) != 3 or any(after - before < 8000 for before, after in zip(times, times[1:])):
+        bench.fail(f"neighbour offered at {times}, expected 3 pushes 8000 ns apart")
+    bench.check_final()
+    bench.finish("setup_lift")
 
 
 @cocotb.test()
