@@ -152,7 +152,8 @@ module isz_tx_calendar #(
   node_t due_link_waddr;
   node_t due_link_wdata;
 
-  // Pick one slot operation and one place operation a cycle
+  // Pick one slot operation and one place operation a cycle. An insert goes ahead of the drain,
+  // because a held insert stops every finish of the data class behind it.
   logic  s0_splice;
   logic  s0_insert;
   logic  s0_lift;
@@ -162,9 +163,9 @@ module isz_tx_calendar #(
 
   assign s0_splice    = splice_due;
   assign s0_lift      = lift_held;
-  assign s0_drain     = due_valid && !lift_held;
-  assign insert_ready = cursor_state == CURSOR_RUN && !splice_due && !lift_held && !due_valid;
+  assign insert_ready = cursor_state == CURSOR_RUN && !splice_due && !lift_held;
   assign s0_insert    = insert_valid && insert_ready;
+  assign s0_drain     = due_valid && !lift_held && !s0_insert;
 
   always_comb begin
     s0_conn = insert_conn;
@@ -321,16 +322,16 @@ module isz_tx_calendar #(
     s1_place_write = 1'b0;
     s1_hand        = 1'b0;
     if (s1_lift) begin
-      s1_hand                = s1_place.live != '0 || s1_place.pending;
-      s1_place_write         = 1'b1;
-      s1_place_next.live     = '0;
-      s1_place_next.pending  = 1'b0;
+      s1_hand               = s1_place.live != '0 || s1_place.pending;
+      s1_place_write        = 1'b1;
+      s1_place_next.live    = '0;
+      s1_place_next.pending = 1'b0;
     end else if (s1_drain) begin
-      s1_hand                        = s1_place.live[s1_copy] || s1_place.pending;
-      s1_place_write                 = 1'b1;
-      s1_place_next.used[s1_copy]    = 1'b0;
-      s1_place_next.live[s1_copy]    = 1'b0;
-      s1_place_next.pending          = 1'b0;
+      s1_hand                     = s1_place.live[s1_copy] || s1_place.pending;
+      s1_place_write              = 1'b1;
+      s1_place_next.used[s1_copy] = 1'b0;
+      s1_place_next.live[s1_copy] = 1'b0;
+      s1_place_next.pending       = 1'b0;
     end else if (s1_insert) begin
       s1_place_write = 1'b1;
       if (s1_copy_free) begin
@@ -342,15 +343,8 @@ module isz_tx_calendar #(
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_valid <= 1'b0;
-      ready_conn  <= '0;
-    end else begin
-      ready_valid <= s1_hand;
-      ready_conn  <= s1_conn;
-    end
-  end
+  assign ready_valid = s1_hand;
+  assign ready_conn  = s1_conn;
 
   // Move a due slot to the due list, or push a node at the slot head because order within a
   // slot is free
@@ -426,8 +420,9 @@ module isz_tx_calendar #(
   assign s1_place_op = s1_lift || s1_drain || s1_insert;
 
   a_one_place_operation :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      $onehot0({s1_lift, s1_drain, s1_insert}));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
+      {s1_lift, s1_drain, s1_insert}
+  ));
 
   a_one_slot_operation :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(s1_splice && s1_insert));

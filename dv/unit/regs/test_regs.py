@@ -224,6 +224,7 @@ class Bench:
         self.acquires = []
         self.releases = []
         self.teardowns = []
+        self.setups = []
         self.lock = None
         self.grant_at = None
         self.last_acq = None
@@ -355,6 +356,13 @@ class Bench:
             self.ctx[conn] = merge_segments(before, int(dut.rel_ctx.value), mask)
             self.releases.append((self.cycle, conn, mask))
             self.lock = None
+
+        # Take the set-up notice, which comes only with a release
+        if int(dut.setup_valid.value):
+            conn = int(dut.setup_conn.value)
+            assert self.releases and self.releases[-1][:2] == (self.cycle, conn), (
+                f"set-up of {conn} named without its release")
+            self.setups.append((self.cycle, conn))
 
         # Check the teardown handshake
         valid = int(dut.teardown_valid.value)
@@ -563,12 +571,14 @@ async def issue(bench, opcode, conn, staged, text):
         bench.ctx.setdefault(conn, random_ctx(bench.rng, IDLE, 0))
     before = bench.ctx.get(conn, 0)
     accepted, after = expected_command(opcode, conn, before, staged)
-    marks = (len(bench.acquires), len(bench.releases), len(bench.teardowns), len(bench.b_rises))
+    marks = (len(bench.acquires), len(bench.releases), len(bench.teardowns), len(bench.b_rises),
+             len(bench.setups))
     resp = await bench.write(reg.COMMAND, opcode | conn << 16)
     acquires = bench.acquires[marks[0]:]
     releases = bench.releases[marks[1]:]
     teardowns = bench.teardowns[marks[2]:]
     b_rise = bench.b_rises[marks[3]]
+    setups = bench.setups[marks[4]:]
 
     # Check the response and the store
     expect_resp = OKAY if accepted else SLVERR
@@ -590,6 +600,12 @@ async def issue(bench, opcode, conn, staged, text):
         assert b_rise > teardowns[0][0], f"{text}: write response before the walk was taken"
     else:
         assert not teardowns, f"{text}: teardown requested {teardowns}"
+
+    # Check the set-up notice to the scheduler
+    if opcode == reg.OPCODE_SETUP and accepted:
+        assert [c for _, c in setups] == [conn], f"{text}: set-ups named {setups}"
+    else:
+        assert not setups, f"{text}: set-up named {setups}"
 
     # Check COMMAND and the result registers
     command = await bench.read_ok(reg.COMMAND, "COMMAND")
