@@ -452,9 +452,10 @@ Transmit event (``isz_tx_sched``)
    A data event with something to send waits in the calendar while the
    connection's pacing time is more than 128 ns ahead, whether or not its
    latest rate result is paced. The calendar moves each slot to its due list
-   96 ns before the slot starts, which leaves room for the drain of the due
-   list and for the wait at the ready list and at the context lock. The rate
-   table keeps the next pacing time. The build of a held header writes its
+   128 ns before the slot starts, the most that still lets every connection
+   drained from the slot send rather than wait again. This leaves room for
+   the drain of the due list and for the wait at the ready list and at the
+   context lock. The rate table keeps the next pacing time. The build of a held header writes its
    T1 plus its interval there, and the departure of a connection's last
    header in the release buffer overwrites that with the time it was offered
    plus its interval. A connection can therefore be decided again while its previous header

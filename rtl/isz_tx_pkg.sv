@@ -13,7 +13,7 @@ package isz_tx_pkg;
 
   // Pacing margins in ns
   localparam int PACE_LEAD_NS = 128;
-  localparam int SPLICE_LEAD_NS = 96;
+  localparam int SPLICE_LEAD_NS = 128;
 
   // A stored pacing time further ahead than this is left over from an
   // earlier rate and is replaced by the current time.
