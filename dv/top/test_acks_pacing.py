@@ -1360,9 +1360,6 @@ async def test_pacing_lateness_at_load(dut):
 
 # Known issues: these fail on the design as it stands
 KNOWN_ISSUES = {
-    "test_pacing_setup_in_horizon": "the first push of the new set-up leaves 15.2, 9.7 and 10.4 us "
-                                    "after it was taken, within 25 ns of the old pacing time, for "
-                                    "intervals of 16.0, 10.5 and 11.2 us",
     "test_pacing_setup_paced_again": "the first push of the new set-up leaves 15.2 us after it was "
                                      "taken, 75 ns before the old pacing time",
     "test_pacing_setup_twice_in_horizon": "the first pushes of the second and third set-ups leave "
