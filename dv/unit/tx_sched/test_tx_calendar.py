@@ -1,0 +1,373 @@
+"""Calendar tests."""
+
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1]))
+
+from common import runner  # noqa: E402
+
+CONNS = 256
+CONN_W = 11
+CYCLE_NS = 2.5
+T1_MOD = 1 << 32
+SLOT_NS = 32
+PACE_LEAD_NS = 128
+FAR_NS = 1024 * SLOT_NS * 3 // 4
+LIFT_CYCLES = 3
+STALE_NS = 4000
+
+
+def log(message):
+    cocotb.log.info(message)
+
+
+class Bench:
+    """Drives the calendar as the scheduler does and checks every connection it hands back.
+
+    The scheduler inserts a connection only while it is not in the calendar, so the bench does
+    the same. A hand of a connection that waits for its own pacing time must come no earlier
+    than 128 ns before that time, or the scheduler would find it held and insert it again.
+    """
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.now = 0
+        self.inserts = deque()
+        self.lifts = deque()
+        self.waiting = {}
+        self.stale = {}
+        self.hands = []
+        self.leads = []
+        self.errors = []
+        self.insert_rate = 1.0
+        self.taken_at = {}
+        self.lifted_at = {}
+
+    def fail(self, message):
+        cocotb.log.error(message)
+        self.errors.append(message)
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, CYCLE_NS, unit="ns").start(start_high=False)
+        dut.rst_n.value = 0
+        dut.init_done.value = 0
+        dut.now.value = 0
+        dut.insert_valid.value = 0
+        dut.insert_conn.value = 0
+        dut.insert_due.value = 0
+        dut.lift_valid.value = 0
+        dut.lift_conn.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        dut.init_done.value = 1
+        for _ in range(4 * CONNS):
+            await self.step()
+            if int(dut.cal_init_done.value):
+                break
+        for _ in range(40):
+            await self.step()
+        log(f"calendar swept and running at {self.now} ns")
+
+    def insert(self, conn, due):
+        self.inserts.append((conn, due))
+
+    def lift(self, conn):
+        self.lifts.append(conn)
+
+    def stale_copies(self, conn):
+        """Count the stale copies of a connection that may still wait in their slots."""
+        copies = [at for at in self.stale.get(conn, []) if at + STALE_NS > self.now]
+        self.stale[conn] = copies
+        return len(copies)
+
+    async def step(self, drive_insert=True):
+        """Drive one cycle from its falling edge and check what the calendar handed back."""
+        dut = self.dut
+        self.cycle += 1
+        self.now = int(self.cycle * CYCLE_NS)
+        dut.now.value = self.now
+
+        # Keep an insert steady until it is taken
+        insert = None
+        if self.inserts and drive_insert and (int(dut.insert_valid.value) or
+                                              self.rng.random() < self.insert_rate):
+            insert = self.inserts[0]
+        dut.insert_valid.value = int(insert is not None)
+        if insert is not None:
+            dut.insert_conn.value = insert[0]
+            dut.insert_due.value = insert[1] % T1_MOD
+        lift = self.lifts.popleft() if self.lifts else None
+        dut.lift_valid.value = int(lift is not None)
+        dut.lift_conn.value = lift if lift is not None else 0
+
+        await ReadOnly()
+        taken = insert is not None and int(dut.insert_ready.value)
+        handed = int(dut.ready_conn.value) if int(dut.ready_valid.value) else None
+        await FallingEdge(dut.clk)
+
+        # Check the hand, made in this cycle from operations picked in earlier cycles
+        if handed is not None:
+            self.hand(handed)
+
+        # Record the insert and the lift in the order the calendar applies them
+        if lift is not None:
+            self.lifted_at[lift] = self.cycle
+        if taken:
+            conn, due = self.inserts.popleft()
+            self.taken_at[conn] = self.cycle
+            if conn in self.waiting:
+                self.fail(f"cycle {self.cycle}: bench inserted connection {conn} while it waits")
+            pending = self.stale_copies(conn) >= 2
+            self.waiting[conn] = {"due": due, "at": self.now, "lifted": None, "pending": pending}
+        if lift is not None and lift in self.waiting and self.waiting[lift]["lifted"] is None:
+            entry = self.waiting[lift]
+            entry["lifted"] = self.cycle
+            if not entry["pending"]:
+                self.stale.setdefault(lift, []).append(entry["due"] + SLOT_NS)
+
+    def hand(self, conn):
+        entry = self.waiting.pop(conn, None)
+        if entry is None:
+            self.fail(f"cycle {self.cycle}: connection {conn} handed while not in the calendar")
+            return
+        self.hands.append((self.cycle, conn))
+        if entry["lifted"] is not None:
+            if self.cycle - entry["lifted"] > LIFT_CYCLES:
+                self.fail(f"cycle {self.cycle}: connection {conn} handed "
+                          f"{self.cycle - entry['lifted']} cycles after its set-up")
+            return
+        if entry["pending"]:
+            return
+        lead = entry["due"] - self.now
+        self.leads.append(lead)
+        if lead > PACE_LEAD_NS:
+            self.fail(f"cycle {self.cycle}: connection {conn} handed {lead} ns before its "
+                      f"pacing time, so it would wait again")
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def settle(self, limit=40_000):
+        """Run until every connection has been handed back."""
+        for _ in range(limit):
+            if not self.waiting and not self.inserts and not self.lifts:
+                return
+            await self.step()
+        self.fail(f"{len(self.waiting)} connections still in the calendar after {limit} cycles, "
+                  f"for example {sorted(self.waiting)[:8]}")
+
+    def finish(self, name):
+        if self.leads:
+            leads = sorted(self.leads)
+            log(f"{name}: {len(self.hands)} hands, {len(leads)} at their pacing time, handed "
+                f"from {leads[-1]} ns ahead to {-leads[0]} ns behind it")
+        if self.errors:
+            raise AssertionError(f"{name}: {len(self.errors)} errors, first: {self.errors[0]}")
+
+
+@cocotb.test()
+async def setup_meets_insert(dut):
+    """A set-up in the cycle of an insert, or next to one, lifts exactly what was inserted."""
+    bench = Bench(dut, seed=11)
+    await bench.start()
+
+    # Set up a connection at each offset from its own insert and from another's insert
+    seen = set()
+    conn = 10
+    for offset in (-2, -1, 0, 0, 0, 1, 2, 3):
+        for same in (True, False):
+            conn += 1
+            other = conn + 100
+            target = conn if same else other
+            plan = {0: "lift" if offset < 0 else "insert",
+                    abs(offset): "insert" if offset < 0 else "lift"}
+            if offset == 0:
+                plan = {0: "both"}
+            for index in range(12):
+                action = plan.get(index)
+                if action in ("insert", "both"):
+                    bench.insert(conn, bench.now + 2000)
+                if action in ("lift", "both"):
+                    bench.lift(target)
+                await bench.step()
+            taken = bench.taken_at.get(conn)
+            lifted = bench.lifted_at.get(target)
+            actual = lifted - taken
+            seen.add((same, actual))
+            state = "waits" if conn in bench.waiting else "handed"
+            log(f"set-up of {'its own' if same else 'another'} connection {actual} cycles after "
+                f"the insert of {conn}: {conn} {state}")
+            if same and actual >= 0 and conn in bench.waiting:
+                bench.fail(f"connection {conn} still waits after a set-up {actual} cycles after "
+                           f"its insert")
+            if (not same or actual < 0) and conn not in bench.waiting:
+                bench.fail(f"connection {conn} handed by a set-up {actual} cycles after its "
+                           f"insert, of connection {target}")
+        await bench.settle()
+    if (True, 0) not in seen:
+        bench.fail(f"no set-up met the insert of its own connection in one cycle: {sorted(seen)}")
+
+    # Insert behind held set-ups of other connections and of its own
+    for conn in (60, 61, 62):
+        bench.insert(conn, bench.now + 1500)
+    bench.lift(200)
+    bench.lift(60)
+    bench.lift(201)
+    await bench.settle()
+    log(f"inserts behind held set-ups: {len(bench.hands)} hands in all")
+    bench.finish("setup_meets_insert")
+
+
+@cocotb.test()
+async def setup_meets_drain(dut):
+    """A set-up in the cycle a connection is drained from the due list hands it back once."""
+    bench = Bench(dut, seed=12)
+    await bench.start()
+    u_dut = dut.u_dut
+    mask = (1 << CONN_W) - 1
+    due = bench.now + 3000
+    crowd = list(range(1, 121))
+    for conn in crowd:
+        bench.insert(conn, due)
+    await bench.run(200)
+
+    # Lift the head of the due list in its drain cycle, or while an insert holds the drain back
+    counts = {"drain": 0, "insert": 0}
+    fresh = iter(range(200, CONNS))
+    mode = "drain"
+    while any(conn in bench.waiting for conn in crowd):
+        head = int(u_dut.due_head.value) & mask
+        ready = (int(u_dut.due_valid.value) and not int(u_dut.lift_held.value) and
+                 not bench.lifts and not bench.inserts and head in bench.waiting)
+        if ready and counts[mode] < 8 and bench.rng.random() < 0.3:
+            bench.lift(head)
+            if mode == "insert":
+                bench.insert(next(fresh), bench.now + 6000)
+            counts[mode] += 1
+            mode = "insert" if mode == "drain" else "drain"
+        await bench.step(drive_insert=bool(bench.inserts))
+    log(f"set-ups at the head of the due list: {counts['drain']} in the drain cycle, "
+        f"{counts['insert']} beside an insert")
+    await bench.settle()
+
+    # Lift connections that wait in the due list behind a long drain
+    due = bench.now + 3000
+    for conn in crowd:
+        bench.insert(conn, due)
+    while bench.inserts or not int(u_dut.due_valid.value):
+        await bench.step()
+    late = crowd[-8:]
+    for conn in late:
+        bench.lift(conn)
+    await bench.run(len(late) + LIFT_CYCLES)
+    if any(conn in bench.waiting for conn in late):
+        bench.fail(f"set-ups left {[c for c in late if c in bench.waiting]} in the due list")
+    await bench.settle()
+    log(f"set-ups of {late} while they waited in the due list")
+    bench.finish("setup_meets_drain")
+
+
+@cocotb.test()
+async def crowded_drain(dut):
+    """Connections drained late from a crowded due list are never handed before their time."""
+    bench = Bench(dut, seed=13)
+    await bench.start()
+    due = bench.now + 3000
+    crowd = list(range(0, 160))
+    for conn in crowd:
+        bench.insert(conn, due + bench.rng.randrange(0, 2 * SLOT_NS))
+    await bench.run(400)
+    log(f"{len(crowd)} connections due within two slots of {due} ns, {due - bench.now} ns ahead")
+
+    # Insert other connections in every other cycle while the due list drains
+    others = list(range(160, CONNS))
+    bench.insert_rate = 0.5
+    for conn in others:
+        bench.insert(conn, due + 8000 + bench.rng.randrange(0, 4000))
+    while any(conn in bench.waiting for conn in crowd) and bench.cycle < 40_000:
+        await bench.step()
+    crowd_leads = bench.leads[:]
+    latest = -min(crowd_leads)
+    log(f"crowd handed from {max(crowd_leads)} ns before to {latest} ns after its pacing times, "
+        f"{len(crowd_leads)} hands")
+    await bench.settle()
+    bench.finish("crowded_drain")
+
+
+@cocotb.test()
+async def random_setups(dut):
+    """Random inserts and set-ups across the horizon keep one hand per insert."""
+    bench = Bench(dut, seed=14)
+    bench.insert_rate = 0.6
+    await bench.start()
+    rng = bench.rng
+    for _ in range(60_000):
+        if len(bench.inserts) < 4 and rng.random() < 0.3:
+            conn = rng.randrange(CONNS)
+            queued = {each for each, _ in bench.inserts}
+            if conn not in bench.waiting and conn not in queued and bench.stale_copies(conn) < 2:
+                bench.insert(conn, bench.now + rng.randrange(-200, rng.choice((400, 4000, FAR_NS))))
+        if not bench.lifts and rng.random() < 0.01:
+            waiting = sorted(bench.waiting)
+            if waiting and rng.random() < 0.8:
+                bench.lift(rng.choice(waiting))
+            else:
+                bench.lift(rng.randrange(CONNS))
+        await bench.step()
+    await bench.settle()
+    bench.finish("random_setups")
+
+
+@cocotb.test()
+async def both_copies_stale(dut):
+    """A connection paced again with both copies stale leaves with the first stale copy."""
+    bench = Bench(dut, seed=15)
+    await bench.start()
+    conn = 5
+    first, second = bench.now + 6000, bench.now + 9000
+    bench.insert(conn, first)
+    await bench.run(20)
+    bench.lift(conn)
+    await bench.run(20)
+    bench.insert(conn, second)
+    await bench.run(20)
+    bench.lift(conn)
+    await bench.run(20)
+
+    # Pace again with both copies stale, to a time before either stale slot
+    bench.insert(conn, bench.now + 1000)
+    await bench.run(4)
+    entry = bench.waiting[conn]
+    if not entry["pending"]:
+        bench.fail("bench does not see both copies stale")
+    await bench.settle()
+    left = bench.hands[-1][0] * CYCLE_NS
+    late = left - entry["due"]
+    log(f"pending connection handed {late:.0f} ns after its pacing time, first stale slot "
+        f"{first - entry['due']} ns after it")
+    if not first - entry["due"] - PACE_LEAD_NS - SLOT_NS <= late <= first - entry["due"] + 200:
+        bench.fail(f"pending connection handed {late:.0f} ns after its pacing time, expected at "
+                   f"the first stale slot")
+    bench.finish("both_copies_stale")
+
+
+def test_tx_calendar():
+    sources = [runner.RTL / name for name in
+               ("isz_pkg.sv", "isz_rue_pkg.sv", "isz_tx_pkg.sv", "common/isz_ram_1r1w.sv",
+                "isz_tx_list.sv", "isz_tx_calendar.sv")] + [HERE / "tb_tx_calendar.sv"]
+    runner.run("tb_tx_calendar", "test_tx_calendar", sources, "tx_sched/calendar",
+               parameters={"CONNS": CONNS}, test_dir=HERE,
+               extra_build_args=[str(runner.ROOT / "lint" / "verilator.vlt")])
