@@ -1359,18 +1359,7 @@ async def test_pacing_lateness_at_load(dut):
 # Pytest entries, one build of the single instance for this module
 
 # Known issues: these fail on the design as it stands
-KNOWN_ISSUES = {
-    "test_pacing_setup_paced_again": "the first push of the new set-up leaves 15.2 us after it was "
-                                     "taken, 75 ns before the old pacing time",
-    "test_pacing_setup_twice_in_horizon": "the first pushes of the second and third set-ups leave "
-                                          "21.6 and 4.0 us after they were taken, within 80 ns of "
-                                          "the pacing time of the incarnation before",
-    "test_pacing_setup_paced_longer": "the first push of the new set-up leaves 15.2 us after it "
-                                      "was taken, 65 ns before the old pacing time, while the "
-                                      "three connections started with it leave within 70 ns",
-    "test_pacing_setup_burst": "the first pushes of the 16 new set-ups leave 9.6 to 17.4 us after "
-                               "they were taken, 55 to 80 ns before their old pacing times",
-}
+KNOWN_ISSUES = {}
 
 
 def known(name):
