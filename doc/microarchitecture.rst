@@ -453,17 +453,18 @@ Transmit event (``isz_tx_sched``)
    connection's pacing time is more than 128 ns ahead, whether or not its
    latest rate result is paced. The calendar moves each slot to its due list
    128 ns before the slot starts, the most that still lets every connection
-   drained from the slot send rather than wait again. This leaves room for
-   the drain of the due list and for the wait at the ready list and at the
-   context lock. The rate table keeps the next pacing time. The build of a held header writes its
-   T1 plus its interval there, and the departure of a connection's last
-   header in the release buffer overwrites that with the time it was offered
-   plus its interval. A connection can therefore be decided again while its previous header
-   still waits, and the release buffer keeps the two an interval apart. The
-   T1 of such a header is the previous T1 plus the interval, so it is early
-   by as much as the previous header left late, and the descriptor holds the
-   same T1. A packet built while a pacing time is pending goes through the
-   release buffer even when the connection is no longer paced.
+   drained from the slot send rather than wait again. This leaves room for the
+   drain of the due list and for the wait at the ready list and at the context
+   lock. The rate table keeps the next pacing time. The build of a held header
+   writes its T1 plus its interval there, and the departure of a connection's
+   last header in the release buffer overwrites that with the time it was
+   offered plus its interval. A connection can therefore be decided again
+   while its previous header still waits, and the release buffer keeps the two
+   an interval apart. The T1 of such a header is the previous T1 plus the
+   interval, so it is early by as much as the previous header left late, and
+   the descriptor holds the same T1. A packet built while a pacing time is
+   pending goes through the release buffer even when the connection is no
+   longer paced.
 
    A connection whose next pacing time lies more than three quarters of the
    calendar's horizon ahead is not put in the calendar, where no wake can
@@ -474,30 +475,37 @@ Transmit event (``isz_tx_sched``)
    still far is marked again.
 
    The calendar (``isz_tx_calendar``) keeps its slot chains and its due list
-   in its own link RAM. Every connection owns two nodes there, its two
-   copies, and a place RAM holds for each connection which copies are in
-   the calendar and which one is live. Inserts, lifts and drains update a
-   place read-modify-write, one a cycle, with the write forwarded to the
-   next operation. An insert pushes a free copy at the head of its slot. A
-   due slot is appended to the due list whole, and the due list is drained
-   one node in every cycle that no insert takes, because a waiting insert
-   holds up every finish of the data class. A live copy hands its
-   connection to the ready list, which takes it ahead of every other
-   append, and a stale copy is dropped. The data membership keeps the connection QUEUED all the
-   while, so no drain needs a membership operation.
+   in its own link RAM. Every connection owns two nodes there, its two copies,
+   and a place RAM holds for each connection which copies are in the calendar
+   and which one is live. Inserts, lifts and drains update a place
+   read-modify-write, one a cycle, with the write forwarded to the next
+   operation. An insert pushes a free copy at the head of its slot. A due slot
+   is appended to the due list whole, and the due list is drained one node in
+   every cycle that no insert takes, because a waiting insert holds up every
+   finish of the data class. A live copy hands its connection to the ready
+   list, which takes it ahead of every other append, and a stale copy is
+   dropped. The data membership keeps the connection QUEUED all the while, so
+   no drain needs a membership operation.
 
    A set-up names its connection to the scheduler (``setup_valid``,
-   ``setup_conn``) in the cycle its release is written. If the connection
-   has a live copy, the copy becomes stale and the connection goes to the
-   ready list at once, so a new set-up never waits for the pacing time of
-   the previous one. Every other wake of a connection in the calendar is
-   still dropped, because lifting it on each ACK or request would cost an
-   event and a new insert each time. A connection that is paced again while
-   its stale copy waits takes the other copy, so it keeps its new pacing
-   time. With both copies stale, which needs two set-ups within one horizon
-   of each other that both find a live copy, an insert marks the connection
-   pending instead. It then leaves with whichever stale copy is drained
-   first, so its next paced packet can leave up to that slot late.
+   ``setup_conn``) in the cycle its release is written. If the connection has
+   a live copy, the copy becomes stale and the connection goes to the ready
+   list at once, so a new set-up never waits for the pacing time of the
+   previous one. Every other wake of a connection in the calendar is still
+   dropped, because lifting it on each ACK or request would cost an event and
+   a new insert each time. A connection that is paced again while its stale
+   copy waits takes the other copy, so it keeps its new pacing time. With both
+   copies stale, which needs two set-ups within one horizon of each other that
+   both find a live copy, an insert marks the connection pending instead. It
+   then leaves with whichever stale copy is drained first. If that slot comes
+   before its pacing time, its next event finds it held and places it again
+   with the freed copy. Otherwise its next paced packet leaves up to that slot
+   late, at most one horizon. A lift takes out only a copy already placed. An
+   insert of the earlier incarnation that still waits in the data membership's
+   output queue, behind list appends held up by a long drain, is placed after
+   the lift and keeps its old pacing time. Because a set-up needs the
+   connection IDLE, this needs the queue to hold the insert through a
+   teardown, its walk and the set-up command.
 
    Each class keeps a membership state for every connection in a RAM
    (``isz_tx_member``). A wake queues a connection that is NONE and sets the
