@@ -652,8 +652,8 @@ KNOWN_ISSUES = {
                        "to about 170 us, windows fall below one packet, and the drain's watchdog "
                        "finds 11 transactions on a:352, b:563 and b:611 waiting on pacing "
                        "intervals of 215 to 434 us, longer than its 41,000 cycles",
-    "test_pacing": "37.5 % of gaps within 64 ns of the pacing interval (median 577 ns, p99 "
-                   "3,377 ns late), none early. Headers leave the release buffer within 35 ns "
+    "test_pacing": "35.0 % of gaps within 64 ns of the pacing interval (median 309 ns, p99 "
+                   "3,574 ns late), none early. Headers leave the release buffer within 35 ns "
                    "of their T1, so the decisions are late. ACKs wait at the receive port "
                    "because every BACK and EACK reserves a place in the receive timer queue and "
                    "the wheel is kept busy by the retransmit arms for now that stand in for "

@@ -98,7 +98,7 @@ configuration struct.
 | Context grant latency, idle: hit, clean miss, dirty miss | | 2, 3, 4 cycles | `make test` (dv/unit/ctx_store) |
 | Context store throughput under thrash, per slice | | 0.713 and 0.715 acquires per cycle | `make test` (dv/unit/ctx_store) |
 | Packets per cycle each way, 2,048 connections, random traffic, two instances | 0.25 over 200,000 cycles | 0.175 and 0.172 TX, 0.166 and 0.158 RX, falling from about 0.235 in the first 10,000 cycles | `make test` (dv/top/test_targets.py) |
-| Paced pushes at 90 Mpps on 2,048 connections, against the pacing time of the specification | 99 % within 64 ns, none early | 37.5 % within 64 ns, median 577 ns and p99 3,377 ns late, none early | `make test` (dv/top/test_targets.py) |
+| Paced pushes at 90 Mpps on 2,048 connections, against the pacing time of the specification | 99 % within 64 ns, none early | 35.0 % within 64 ns, median 309 ns and p99 3,574 ns late, none early | `make test` (dv/top/test_targets.py) |
 | Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, all connections busy | 40 | 2 to 769, and some pushes not sent within 1,000 cycles | `make test` (dv/top/test_targets.py) |
 | The same for four ACKs on consecutive cycles, each opening a window by 8 | 40 | 29 to 69, 19 of 24 above 40 | `make test` (dv/top/test_findings.py) |
 | The same with one other connection pair busy: window, in flight, cwnd cases | 40 | up to 129, 79 and 132 | `make test` (dv/top/test_targets.py) |
@@ -127,7 +127,7 @@ marked test whose harness does not build or whose simulation crashes still fails
 | area | The 256-connection build is about 350,400 standard cells (`make synth`, with the scheduler's figure from its own run after its cut), under 400,000. The context store is 62,186, over its 60,000, because three ports (receive, transmit, configuration) see the whole context, five ports keep release buffers, and the transmit port's passing grant pick added about 1,500. The scheduler is 59,436, 564 under its budget. The context is 1,858 bits against a budget of about 1,300, of which the scan cursor of loss recovery takes 14. The 2,048-connection build was not synthesized again after these changes. |
 |---|---|
 | throughput target | `test_throughput` fails: 0.175 and 0.172 TX, 0.166 and 0.158 RX packets per cycle over the 200,000-cycle window against 0.25, falling from about 0.235 in its first 10,000 cycles. Loss recovery serves one walk at a time, 0.047 a cycle at about 21 cycles each. Its follow-up queue is full in 98 % of cycles, so headers that need a follow-up place hold the receive port (stalled in 84 % of cycles), and retransmit-timer fires wait at the timer wheel's output in 93 % of cycles, so ACK-timer and retransmit-timer fires were seen 32 and 50 us after their deadlines. The receive backlog raises RTT samples to about 170 us and windows fall below one packet. In the drain, 11 transactions on a:352, b:563 and b:611 wait on pacing intervals of 215 to 434 us, longer than the watchdog's 41,000 cycles. They are paced, not stranded: scheduler membership, `tx_blocked`, the pool-wait lists and the retransmit timer were traced for each of them. ACKs that answer NACK queries echo an old T1, so the RTT estimate keeps rising while a connection is idle. An earlier run stopped at 800,660 ns on the scheduler assertion `a_claim_from_data_list`, which these runs did not reach. |
-| pacing target | `test_pacing` fails: 37.5 % of paced pushes within 64 ns of their pacing time, median 577 ns and p99 3,377 ns late, none early. Headers reach the port 4 to 35 ns after their T1, so the lateness comes from late decisions, and ACKs wait up to 2,276 cycles at the receive port. Every BACK and EACK reserves a place in the receive processor's timer queue, and a skipped ACK follow-up arms the retransmit timer for now, and those arms keep the timer wheel busy with fires. At 64 connections and 0.23 paced pushes a cycle without that ACK backlog, `test_pacing_lateness_at_load` (`dv/top/test_acks_pacing.py`) reaches 99.26 % within 64 ns (median 4 ns, p99 54 ns late). |
+| pacing target | `test_pacing` fails under `make test` (dv/top/test_targets.py): 35.0 % of paced pushes within 64 ns of their pacing time, median 309 ns and p99 3,574 ns late, none early. Headers reach the port 4 to 35 ns after their T1, so the lateness comes from late decisions, and ACKs wait up to 2,398 cycles at the receive port. Every BACK and EACK reserves a place in the receive processor's timer queue, and a skipped ACK follow-up arms the retransmit timer for now, and those arms keep the timer wheel busy with fires. At 64 connections and 0.23 paced pushes a cycle without that ACK backlog, `test_pacing_lateness_at_load` (`dv/top/test_acks_pacing.py`) reaches 99.66 % within 64 ns (median 4 ns, p99 23 ns late). |
 | ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail: up to 769 cycles at full load, with some pushes not sent within 1,000 cycles, and up to 129 (window), 79 (in flight) and 132 (cwnd) cycles with one other pair busy. In one case three pushes were in flight with a window of two packets. Grants to the transmit port now pass its older acquires of held connections, but the receive port still grants in its request order, so an ACK's acquire waits up to 95 cycles behind that port's acquire of a busy connection. Timer walks hold a connection for up to 44 cycles, against the 8-cycle bound. |
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
 | cache thrash | `test_cache_thrash_no_probe` (`dv/top/test_hazard.py`) failed at 256 connections, and passed at both sizes in the last CI run, after the transmit port's grants began to pass, which moved the packet timing. It stays listed, because the failure returns whenever the network swaps two pull requests as follows. The network swaps two pull requests of the ordered connection b:20 while an earlier push is still on its way, so A holds the later request and refuses the earlier one with `NK_ORDER_WAIT`. As specified, B resends the refused copy `rto_min_ns` after the NACK, and the test sets that to 1 ms, so the pulls wait past the 41,000-cycle watchdog and the resend fails the check that nothing is resent. With the watchdog raised past 1 ms the run ends at cycle 428,457 with that one resend, and every other check passes. The RTL follows the specification here (`test_order_wait_pull_hold` checks the refusal and the hold), and the test's expectation is still open. |
@@ -142,7 +142,7 @@ marked test whose harness does not build or whose simulation crashes still fails
 | loss walk length | Since the tail-loss probe, every walk that stops with packets in flight reads the tail descriptor. In `test_psn_wrap_edge_loss` the pushes then left 1.2 to 1.7 us later than before, the data window no longer filled with the default 4 us reorder window (peak 121 of 128, where the earlier build had 180 ns to spare), and the test now sets an 8 us reorder window. Whether the longer walk or changed congestion-window results slow the stream was not traced. A connection counts as having an RTT sample when `rack_t1` is not zero, so a sample sent at time 0 is taken as none. |
 | CIE NACK | `test_cie_nack_before_resend` (`dv/top/test_sender_recovery.py`) fails for a NACK taken 9 or 10 cycles before the timeout resend. The resend's transmit event asked for the connection in the cycle before the NACK or in the same cycle, so it holds the lock first, and its header leaves 9 or 10 cycles after the NACK against the test's 8. Found by reading the RTL: the scheduler keeps back a copy only when its push is at the head or the tail of the connection's `rnr_q`, so a copy whose push lies between them is still resent, and so is a copy that a timer walk finds lost after the resync has left, once a later receipt has replaced the NACK's. A reclaim reports `ST_RECLAIMED` for a push whose CIE status was decided but not yet reported, as the specification says, while a teardown reports the CIE status. A send behind packets in flight, after a walk that found the tail reported received, arms the retransmit timer for the present, which costs one extra walk each time. The bound of 500 ns on a late resend, probe or query in Loss recovery comes from the 70 to 140 ns seen in tests, not from a worst-case count. The new compares in the scheduler's build stage and in loss recovery have not been synthesized. |
 | ACK build | An ACK-class packet built just before the transmit stream stalls waits out the stall, because a header offered on the stream cannot change. While an ACK is owed and the stream stalls, no data event starts, so the output queue no longer fills during a stall. Unpaced data packets take their T1 when they are built, so their T1 leaves out any wait behind a stalled stream. The residence subtraction in front of the stream register has not been timed. |
-| pacing rules | A connection whose pacing time is less than 24.576 us ahead waits in its calendar slot and ignores wakes, so after a teardown and a new set-up within one interval its first push waits for that slot. `test_pacing_setup_in_horizon` (`dv/top/test_acks_pacing.py`) fails for this: the first push of the new set-up leaves 15.2, 9.7 and 10.4 us after it was taken, against 3 us. A build that gave the calendar its own link RAM and handed due connections to the membership one a cycle passed that case, but `test_pacing` fell to 0.44 % within 64 ns, so it was taken back. A header decided while its connection's previous header still waits in the release buffer carries the previous T1 plus the interval, which is early by as much as the previous header left late. Connections paced beyond the calendar are woken by a sweep every 16.384 us, whose load was not measured. The far mark and the blocked mark of the rate table (2,048 bits each at 2,048 connections) are flops, against the rule that an indexed array over 1,024 bits sits in a RAM macro, and have not been synthesized. The far mark changes the scheduler's design and has not had a design review. |
+| pacing rules | A set-up takes its connection out of the calendar, but an insert of the earlier incarnation that still waits in the scheduler's data membership queue when the set-up is applied is placed afterwards and keeps its old pacing time. Each connection has two calendar places, so after two set-ups within one horizon (32.768 us) that each found it waiting, its next paced push waits for the first old slot, at most one horizon late. The calendar's link and place RAMs have not been synthesized. A header decided while its connection's previous header still waits in the release buffer carries the previous T1 plus the interval, which is early by as much as the previous header left late. Connections paced beyond the calendar are woken by a sweep every 16.384 us, whose load was not measured. The far mark and the blocked mark of the rate table (2,048 bits each at 2,048 connections) are flops, against the rule that an indexed array over 1,024 bits sits in a RAM macro, and have not been synthesized. The far mark changes the scheduler's design and has not had a design review. |
 | tags and counters | After power-up the TTT tag RAM holds unknown values and the init sweep steps them, so a gate-level run from X would deliver unknown tags, and a netlist test that answers deliveries needs that RAM preloaded. A drop or stale-timer event that the counter carry holds back can land a few cycles after a counter clear. When the NACK list empties between a NACK query and its answer, `NK_NONE_PENDING` is sent with no ACK owed for it. A NACK that arrives while an ACK sample waits for its retriggered rate event turns the stored sample into a NACK sample, so the increase of that ACK is lost. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver, 282 of them in the last synthesis of the 256-connection build (Synthesis, Transport after grant passing, the probe and the release buffer). With those drivers disabled its worst slack is +47.64 ps, with no failing endpoint. That run left out the 2,048-connection build, which was not synthesized again. Hold, the BC corner and placed timing have not run on the transport. |
 | layout | `make pnr` passes for the timer wheel, the timer request merge, the descriptor pool and the rate-update engine (see `syn/README.rst`), each with every net routed, no DRC violation and no negative setup or hold slack at WC or BC. The last three ran with inputs budgeted 150 ps after the clock edge, which counts the insertion delay of the launching flop's clock. The timer wheel ran with the earlier 50 ps. Even so, the descriptor pool needs 10,975 hold buffers in 18,472 cells, because its bypass register takes write data straight from the ports. The registers fail global routing from local congestion, and the rate port was stopped in the detailed router, both with the 50 ps budget. The ITT and TTT pools and loss recovery have not been laid out, nor have the scheduler and the context store, which stay in the list although both are over 40,000 cells. The receive processor and the transaction sublayer (about 56,400 and 57,200 standard cells) are not laid out, because they are over the 40,000 cells that a layout takes here and have no smaller build or split. |
