@@ -57,6 +57,7 @@ module isz_regs #(
     output isz_pkg::conn_t                           teardown_conn,
     output logic                                     setup_valid,
     output isz_pkg::conn_t                           setup_conn,
+    output isz_pkg::gen_t                            setup_gen,
     // Status inputs
     input  isz_pkg::cnt_evt_t                        cnt,
     input  logic                    [  NUM_ERRQ-1:0] errq_valid,
@@ -469,6 +470,7 @@ module isz_regs #(
   // Name each set-up as it is applied, so the scheduler can take the connection out of its calendar
   assign setup_valid = rel_valid && setup_done;
   assign setup_conn  = cmd_conn;
+  assign setup_gen   = new_ctx.ctl.gen;
 
   assign wr_done  = wr_command ? (cmd_state == CMD_RESPOND) : wr_valid;
   assign wr_error = wr_command ? cmd_refused : !wr_known;

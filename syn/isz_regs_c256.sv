@@ -41,6 +41,7 @@ module isz_regs_c256 (
     output isz_pkg::conn_t                           teardown_conn,
     output logic                                     setup_valid,
     output isz_pkg::conn_t                           setup_conn,
+    output isz_pkg::gen_t                            setup_gen,
     input  isz_pkg::cnt_evt_t                        cnt,
     input  logic                    [           3:0] errq_valid,
     input  isz_pkg::errq_entry_t    [           3:0] errq,

@@ -48,6 +48,7 @@ module tb_regs #(
     output isz_pkg::conn_t                           teardown_conn,
     output logic                                     setup_valid,
     output isz_pkg::conn_t                           setup_conn,
+    output isz_pkg::gen_t                            setup_gen,
     // Status inputs
     input  isz_pkg::cnt_evt_t                        cnt,
     input  logic                    [  NUM_ERRQ-1:0] errq_valid,
@@ -108,6 +109,7 @@ module tb_regs #(
       .teardown_conn (teardown_conn),
       .setup_valid   (setup_valid),
       .setup_conn    (setup_conn),
+      .setup_gen     (setup_gen),
       .cnt           (cnt),
       .errq_valid    (errq_valid),
       .errq          (errq),

@@ -357,11 +357,14 @@ class Bench:
             self.releases.append((self.cycle, conn, mask))
             self.lock = None
 
-        # Take the set-up notice, which comes only with a release
+        # Take the set-up notice, which comes only with a release and names the new generation
         if int(dut.setup_valid.value):
             conn = int(dut.setup_conn.value)
+            gen = int(dut.setup_gen.value)
             assert self.releases and self.releases[-1][:2] == (self.cycle, conn), (
                 f"set-up of {conn} named without its release")
+            released = unpack_ctx(self.ctx[conn])["ctl"]["gen"]
+            assert gen == released, f"set-up of {conn} named generation {gen}, released {released}"
             self.setups.append((self.cycle, conn))
 
         # Check the teardown handshake
