@@ -464,6 +464,7 @@ module isz_transport #(
   conn_t       teardown_conn;
   logic        setup_valid;
   conn_t       setup_conn;
+  gen_t        setup_gen;
 
   logic        reclaim_valid;
   logic        reclaim_ready;
@@ -808,6 +809,7 @@ module isz_transport #(
       .params          (params),
       .setup_valid     (setup_valid),
       .setup_conn      (setup_conn),
+      .setup_gen       (setup_gen),
       .wake_valid      (wake_valid),
       .wake_ready      (wake_ready),
       .wake            (wake),
@@ -913,6 +915,7 @@ module isz_transport #(
       .teardown_conn (teardown_conn),
       .setup_valid   (setup_valid),
       .setup_conn    (setup_conn),
+      .setup_gen     (setup_gen),
       .cnt           (cnt),
       .errq_valid    (errq_valid),
       .errq          (errq),

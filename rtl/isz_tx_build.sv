@@ -62,6 +62,7 @@ module isz_tx_build #(
     output logic                   [               TAG_W-1:0] finish_tag,
     output isz_tx_pkg::finish_e                               finish_outcome,
     output isz_pkg::t1_t                                      finish_due,
+    output isz_pkg::gen_t                                     finish_gen,
     output isz_pkg::cnt_evt_t                                 cnt,
     output logic                                              errq_valid,
     output isz_pkg::errq_entry_t                              errq
@@ -782,6 +783,7 @@ module isz_tx_build #(
   assign finish_tag = w_tag;
   assign finish_outcome = w.outcome;
   assign finish_due = w.due;
+  assign finish_gen = w_gen;
 
   assign rel_valid = finish_fire;
   assign rel_conn = w_conn;

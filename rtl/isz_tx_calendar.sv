@@ -23,8 +23,10 @@ module isz_tx_calendar #(
     output logic           insert_ready,
     input  isz_pkg::conn_t insert_conn,
     input  isz_pkg::t1_t   insert_due,
+    input  isz_pkg::gen_t  insert_gen,
     input  logic           lift_valid,
     input  isz_pkg::conn_t lift_conn,
+    input  isz_pkg::gen_t  lift_gen,
     output logic           ready_valid,
     output isz_pkg::conn_t ready_conn,
     output logic           far_tick
@@ -55,8 +57,9 @@ module isz_tx_calendar #(
 
   // Copies of a connection in the calendar. A used copy that is not live is stale and is dropped
   // when it is drained. Pending means that both copies are stale and the connection leaves with
-  // whichever is drained first.
+  // whichever is drained first. The generation is that of the last set-up or insert.
   typedef struct packed {
+    gen_t       gen;
     logic       pending;
     logic [1:0] used;
     logic [1:0] live;
@@ -132,14 +135,17 @@ module isz_tx_calendar #(
   // Hold a set-up for one cycle, then lift ahead of every other place operation
   logic  lift_held;
   conn_t lift_held_conn;
+  gen_t  lift_held_gen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lift_held      <= 1'b0;
       lift_held_conn <= '0;
+      lift_held_gen  <= '0;
     end else begin
       lift_held      <= lift_valid;
       lift_held_conn <= lift_conn;
+      lift_held_gen  <= lift_gen;
     end
   end
 
@@ -160,6 +166,7 @@ module isz_tx_calendar #(
   logic  s0_drain;
   slot_t s0_slot;
   conn_t s0_conn;
+  gen_t  s0_gen;
 
   assign s0_splice    = splice_due;
   assign s0_lift      = lift_held;
@@ -172,6 +179,8 @@ module isz_tx_calendar #(
     if (s0_lift) s0_conn = lift_held_conn;
     else if (s0_drain) s0_conn = due_head.conn;
   end
+
+  assign s0_gen = s0_lift ? lift_held_gen : insert_gen;
 
   // Pick the slot of an insert, clamped to the horizon
   t1_t   ahead;
@@ -199,6 +208,7 @@ module isz_tx_calendar #(
   logic  s1_drain;
   slot_t s1_slot;
   conn_t s1_conn;
+  gen_t  s1_gen;
   logic  s1_copy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,6 +219,7 @@ module isz_tx_calendar #(
       s1_drain  <= 1'b0;
       s1_slot   <= '0;
       s1_conn   <= '0;
+      s1_gen    <= '0;
       s1_copy   <= 1'b0;
     end else begin
       s1_splice <= s0_splice;
@@ -217,6 +228,7 @@ module isz_tx_calendar #(
       s1_drain  <= s0_drain;
       s1_slot   <= s0_slot;
       s1_conn   <= s0_conn;
+      s1_gen    <= s0_gen;
       s1_copy   <= due_head.copy;
     end
   end
@@ -307,12 +319,16 @@ module isz_tx_calendar #(
   assign s1_place = place_forward_valid && place_forward_conn == s1_conn ? place_forward :
                     place_rdata;
 
-  // Take a free copy for an insert
+  // Take a free copy for an insert of the current generation
+  logic  s1_current;
   logic  s1_copy_free;
+  logic  s1_place_copy;
   node_t s1_node;
 
-  assign s1_copy_free = s1_place.used != 2'b11;
-  assign s1_node      = '{copy: s1_place.used[0], conn: s1_conn};
+  assign s1_current    = s1_place.gen == s1_gen;
+  assign s1_copy_free  = s1_place.used != 2'b11;
+  assign s1_place_copy = s1_insert && s1_current && s1_copy_free;
+  assign s1_node       = '{copy: s1_place.used[0], conn: s1_conn};
 
   // Update the places, and hand the connection of a live copy or a lift to the ready list
   logic s1_hand;
@@ -324,6 +340,7 @@ module isz_tx_calendar #(
     if (s1_lift) begin
       s1_hand               = s1_place.live != '0 || s1_place.pending;
       s1_place_write        = 1'b1;
+      s1_place_next.gen     = s1_gen;
       s1_place_next.live    = '0;
       s1_place_next.pending = 1'b0;
     end else if (s1_drain) begin
@@ -332,6 +349,12 @@ module isz_tx_calendar #(
       s1_place_next.used[s1_copy] = 1'b0;
       s1_place_next.live[s1_copy] = 1'b0;
       s1_place_next.pending       = 1'b0;
+    end else if (s1_insert && !s1_current) begin
+      // Hand back an insert decided before the last set-up, which the lift could not reach. Take
+      // its generation, so that an unknown generation costs one hand at most.
+      s1_hand           = 1'b1;
+      s1_place_write    = 1'b1;
+      s1_place_next.gen = s1_gen;
     end else if (s1_insert) begin
       s1_place_write = 1'b1;
       if (s1_copy_free) begin
@@ -359,7 +382,7 @@ module isz_tx_calendar #(
       due_append          = s1_entry.valid;
       s1_write            = s1_entry.valid;
       s1_entry_next.valid = 1'b0;
-    end else if (s1_insert && s1_copy_free) begin
+    end else if (s1_place_copy) begin
       link_write = s1_entry.valid;
       s1_write = 1'b1;
       s1_entry_next = '{

@@ -32,10 +32,12 @@ module isz_tx_lists #(
     input  logic                [        TAG_W-1:0] finish_tag,
     input  isz_tx_pkg::finish_e                     finish_outcome,
     input  isz_pkg::t1_t                            finish_due,
+    input  isz_pkg::gen_t                           finish_gen,
     output logic                                    insert_valid,
     input  logic                                    insert_ready,
     output isz_pkg::conn_t                          insert_conn,
     output isz_pkg::t1_t                            insert_due,
+    output isz_pkg::gen_t                           insert_gen,
     input  logic                                    cal_ready_valid,
     input  isz_pkg::conn_t                          cal_ready_conn
 );
@@ -57,14 +59,16 @@ module isz_tx_lists #(
   conn_t               data_op_conn;
   finish_e             data_op_outcome;
   t1_t                 data_op_due;
+  gen_t                data_op_gen;
   logic                data_op_kick;
   logic                ack_op_valid;
   conn_t               ack_op_conn;
   finish_e             ack_op_outcome;
-  // The ACK class is never put in the calendar or parked, so ack_op_due and ack_op_kick are
-  // not read
+  // The ACK class is never put in the calendar or parked, so ack_op_due, ack_op_gen and
+  // ack_op_kick are not read
   // verilator lint_off UNUSEDSIGNAL
   t1_t                 ack_op_due;
+  gen_t                ack_op_gen;
   logic                ack_op_kick;
   // verilator lint_on UNUSEDSIGNAL
   logic                data_claim;
@@ -88,11 +92,13 @@ module isz_tx_lists #(
       .finish_tag    (finish_tag),
       .finish_outcome(finish_outcome),
       .finish_due    (finish_due),
+      .finish_gen    (finish_gen),
       .op_valid      (data_op_valid),
       .op_ready      (data_op_ready),
       .op_conn       (data_op_conn),
       .op_outcome    (data_op_outcome),
       .op_due        (data_op_due),
+      .op_gen        (data_op_gen),
       .op_kick       (data_op_kick)
   );
 
@@ -114,11 +120,13 @@ module isz_tx_lists #(
       .finish_tag    (finish_tag),
       .finish_outcome(finish_outcome),
       .finish_due    ('0),
+      .finish_gen    ('0),
       .op_valid      (ack_op_valid),
       .op_ready      (1'b1),
       .op_conn       (ack_op_conn),
       .op_outcome    (ack_op_outcome),
       .op_due        (ack_op_due),
+      .op_gen        (ack_op_gen),
       .op_kick       (ack_op_kick)
   );
 
@@ -296,6 +304,7 @@ module isz_tx_lists #(
   assign insert_valid = data_op_valid && data_op_outcome == FIN_CALENDAR;
   assign insert_conn = data_op_conn;
   assign insert_due = data_op_due;
+  assign insert_gen = data_op_gen;
 
   always_comb begin
     data_link_we    = 1'b1;

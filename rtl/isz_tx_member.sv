@@ -23,11 +23,13 @@ module isz_tx_member #(
     input  logic                [TAG_W-1:0] finish_tag,
     input  isz_tx_pkg::finish_e             finish_outcome,
     input  isz_pkg::t1_t                    finish_due,
+    input  isz_pkg::gen_t                   finish_gen,
     output logic                            op_valid,
     input  logic                            op_ready,
     output isz_pkg::conn_t                  op_conn,
     output isz_tx_pkg::finish_e             op_outcome,
     output isz_pkg::t1_t                    op_due,
+    output isz_pkg::gen_t                   op_gen,
     output logic                            op_kick
 );
 
@@ -38,6 +40,7 @@ module isz_tx_member #(
     conn_t   conn;
     finish_e outcome;
     t1_t     due;
+    gen_t    gen;
     logic    kick;
   } op_t;
 
@@ -99,6 +102,7 @@ module isz_tx_member #(
   logic    [TAG_W-1:0] s1_tag;
   finish_e             s1_outcome;
   t1_t                 s1_due;
+  gen_t                s1_gen;
 
   assign room         = 32'(out_level) + 32'(s1_valid) < OUT_DEPTH;
   assign finish_ready = init_done && room;
@@ -115,6 +119,7 @@ module isz_tx_member #(
       s1_tag     <= '0;
       s1_outcome <= FIN_DROP;
       s1_due     <= '0;
+      s1_gen     <= '0;
     end else begin
       s1_valid <= s0_take;
       if (s0_take) begin
@@ -123,6 +128,7 @@ module isz_tx_member #(
         s1_tag     <= finish_tag;
         s1_outcome <= finish_outcome;
         s1_due     <= finish_due;
+        s1_gen     <= finish_gen;
       end
     end
   end
@@ -253,7 +259,7 @@ module isz_tx_member #(
       .rst_n  (rst_n),
       .s_valid(s1_push),
       .s_ready(out_ready),
-      .s_data ('{conn: s1_conn, outcome: s1_final, due: s1_due, kick: s1_kick}),
+      .s_data ('{conn: s1_conn, outcome: s1_final, due: s1_due, gen: s1_gen, kick: s1_kick}),
       .m_valid(op_valid),
       .m_ready(op_ready),
       .m_data (out_data),
@@ -263,6 +269,7 @@ module isz_tx_member #(
   assign op_conn    = out_data.conn;
   assign op_outcome = out_data.outcome;
   assign op_due     = out_data.due;
+  assign op_gen     = out_data.gen;
   assign op_kick    = out_data.kick;
 
 `ifndef SYNTHESIS

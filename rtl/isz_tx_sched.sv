@@ -13,6 +13,7 @@ module isz_tx_sched #(
     input  isz_pkg::params_t                                 params,
     input  logic                                             setup_valid,
     input  isz_pkg::conn_t                                   setup_conn,
+    input  isz_pkg::gen_t                                    setup_gen,
     input  logic                  [                     3:0] wake_valid,
     output logic                  [                     3:0] wake_ready,
     input  isz_pkg::wake_t        [                     3:0] wake,
@@ -190,10 +191,12 @@ module isz_tx_sched #(
   logic    [EVENT_W-1:0] finish_tag;
   finish_e               finish_outcome;
   t1_t                   finish_due;
+  gen_t                  finish_gen;
   logic                  insert_valid;
   logic                  insert_ready;
   conn_t                 insert_conn;
   t1_t                   insert_due;
+  gen_t                  insert_gen;
   logic                  cal_ready_valid;
   conn_t                 cal_ready_conn;
   logic                  far_tick;
@@ -226,10 +229,12 @@ module isz_tx_sched #(
       .finish_tag     (finish_tag),
       .finish_outcome (finish_outcome),
       .finish_due     (finish_due),
+      .finish_gen     (finish_gen),
       .insert_valid   (insert_valid),
       .insert_ready   (insert_ready),
       .insert_conn    (insert_conn),
       .insert_due     (insert_due),
+      .insert_gen     (insert_gen),
       .cal_ready_valid(cal_ready_valid),
       .cal_ready_conn (cal_ready_conn)
   );
@@ -246,8 +251,10 @@ module isz_tx_sched #(
       .insert_ready (insert_ready),
       .insert_conn  (insert_conn),
       .insert_due   (insert_due),
+      .insert_gen   (insert_gen),
       .lift_valid   (setup_valid && init_done),
       .lift_conn    (setup_conn),
+      .lift_gen     (setup_gen),
       .ready_valid  (cal_ready_valid),
       .ready_conn   (cal_ready_conn),
       .far_tick     (far_tick)
@@ -466,6 +473,7 @@ module isz_tx_sched #(
       .finish_tag       (finish_tag),
       .finish_outcome   (finish_outcome),
       .finish_due       (finish_due),
+      .finish_gen       (finish_gen),
       .cnt              (cnt),
       .errq_valid       (errq_valid),
       .errq             (errq)

@@ -9,6 +9,7 @@ module isz_tx_sched_c256 (
     input  isz_pkg::params_t                                 params,
     input  logic                                             setup_valid,
     input  isz_pkg::conn_t                                   setup_conn,
+    input  isz_pkg::gen_t                                    setup_gen,
     input  logic                  [                     3:0] wake_valid,
     output logic                  [                     3:0] wake_ready,
     input  isz_pkg::wake_t        [                     3:0] wake,

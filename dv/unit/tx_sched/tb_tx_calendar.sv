@@ -12,8 +12,10 @@ module tb_tx_calendar #(
     output logic           insert_ready,
     input  isz_pkg::conn_t insert_conn,
     input  isz_pkg::t1_t   insert_due,
+    input  isz_pkg::gen_t  insert_gen,
     input  logic           lift_valid,
     input  isz_pkg::conn_t lift_conn,
+    input  isz_pkg::gen_t  lift_gen,
     output logic           ready_valid,
     output isz_pkg::conn_t ready_conn,
     output logic           far_tick
@@ -47,8 +49,10 @@ module tb_tx_calendar #(
       .insert_ready (insert_ready),
       .insert_conn  (insert_conn),
       .insert_due   (insert_due),
+      .insert_gen   (insert_gen),
       .lift_valid   (lift_valid),
       .lift_conn    (lift_conn),
+      .lift_gen     (lift_gen),
       .ready_valid  (ready_valid),
       .ready_conn   (ready_conn),
       .far_tick     (far_tick)

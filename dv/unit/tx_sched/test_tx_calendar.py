@@ -34,7 +34,9 @@ class Bench:
 
     The scheduler inserts a connection only while it is not in the calendar, so the bench does
     the same. A hand of a connection that waits for its own pacing time must come no earlier
-    than 128 ns before that time, or the scheduler would find it held and insert it again.
+    than 128 ns before that time, or the scheduler would find it held and insert it again. Every
+    set-up moves the connection's generation on by two, as a teardown and a set-up do, and an
+    insert of another generation than the calendar's last is handed back at once.
     """
 
     def __init__(self, dut, seed):
@@ -52,6 +54,9 @@ class Bench:
         self.insert_rate = 1.0
         self.taken_at = {}
         self.lifted_at = {}
+        self.gens = {}
+        self.cal_gens = {}
+        self.handed_back = 0
 
     def fail(self, message):
         cocotb.log.error(message)
@@ -68,6 +73,8 @@ class Bench:
         dut.insert_due.value = 0
         dut.lift_valid.value = 0
         dut.lift_conn.value = 0
+        dut.lift_gen.value = 0
+        dut.insert_gen.value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -80,11 +87,12 @@ class Bench:
             await self.step()
         log(f"calendar swept and running at {self.now} ns")
 
-    def insert(self, conn, due):
-        self.inserts.append((conn, due))
+    def insert(self, conn, due, gen=None):
+        self.inserts.append((conn, due, self.gens.get(conn, 0) if gen is None else gen))
 
     def lift(self, conn):
-        self.lifts.append(conn)
+        self.gens[conn] = (self.gens.get(conn, 0) + 2) % 256
+        self.lifts.append((conn, self.gens[conn]))
 
     def stale_copies(self, conn):
         """Count the stale copies of a connection that may still wait in their slots."""
@@ -108,9 +116,11 @@ class Bench:
         if insert is not None:
             dut.insert_conn.value = insert[0]
             dut.insert_due.value = insert[1] % T1_MOD
-        lift = self.lifts.popleft() if self.lifts else None
+            dut.insert_gen.value = insert[2]
+        lift, lift_gen = self.lifts.popleft() if self.lifts else (None, 0)
         dut.lift_valid.value = int(lift is not None)
         dut.lift_conn.value = lift if lift is not None else 0
+        dut.lift_gen.value = lift_gen
 
         await ReadOnly()
         taken = insert is not None and int(dut.insert_ready.value)
@@ -125,12 +135,18 @@ class Bench:
         if lift is not None:
             self.lifted_at[lift] = self.cycle
         if taken:
-            conn, due = self.inserts.popleft()
+            conn, due, gen = self.inserts.popleft()
             self.taken_at[conn] = self.cycle
             if conn in self.waiting:
                 self.fail(f"cycle {self.cycle}: bench inserted connection {conn} while it waits")
             pending = self.stale_copies(conn) >= 2
             self.waiting[conn] = {"due": due, "at": self.now, "lifted": None, "pending": pending}
+            if gen != self.cal_gens.get(conn, 0):
+                self.waiting[conn].update(lifted=self.cycle, pending=True)
+                self.cal_gens[conn] = gen
+                self.handed_back += 1
+        if lift is not None:
+            self.cal_gens[lift] = lift_gen
         if lift is not None and lift in self.waiting and self.waiting[lift]["lifted"] is None:
             entry = self.waiting[lift]
             entry["lifted"] = self.cycle
@@ -173,7 +189,8 @@ class Bench:
         if self.leads:
             leads = sorted(self.leads)
             log(f"{name}: {len(self.hands)} hands, {len(leads)} at their pacing time, handed "
-                f"from {leads[-1]} ns ahead to {-leads[0]} ns behind it")
+                f"from {leads[-1]} ns ahead to {-leads[0]} ns behind it, "
+                f"{self.handed_back} inserts handed back for their generation")
         if self.errors:
             raise AssertionError(f"{name}: {len(self.errors)} errors, first: {self.errors[0]}")
 
@@ -317,18 +334,51 @@ async def random_setups(dut):
     for _ in range(60_000):
         if len(bench.inserts) < 4 and rng.random() < 0.3:
             conn = rng.randrange(CONNS)
-            queued = {each for each, _ in bench.inserts}
+            queued = {each for each, _, _ in bench.inserts}
             if conn not in bench.waiting and conn not in queued and bench.stale_copies(conn) < 2:
                 bench.insert(conn, bench.now + rng.randrange(-200, rng.choice((400, 4000, FAR_NS))))
         if not bench.lifts and rng.random() < 0.01:
             waiting = sorted(bench.waiting)
-            if waiting and rng.random() < 0.8:
+            queued = [each for each, _, _ in bench.inserts]
+            pick = rng.random()
+            if waiting and pick < 0.6:
                 bench.lift(rng.choice(waiting))
+            elif queued and pick < 0.8:
+                bench.lift(rng.choice(queued))
             else:
                 bench.lift(rng.randrange(CONNS))
         await bench.step()
     await bench.settle()
     bench.finish("random_setups")
+
+
+@cocotb.test()
+async def insert_behind_setup(dut):
+    """An insert decided before a set-up and taken after it is handed back at once."""
+    bench = Bench(dut, seed=16)
+    await bench.start()
+    conn = 9
+    old = bench.gens.get(conn, 0)
+    bench.lift(conn)
+    await bench.run(4)
+
+    # Insert with the generation of the earlier incarnation, due 6 us ahead
+    bench.insert(conn, bench.now + 6000, gen=old)
+    await bench.run(LIFT_CYCLES + 2)
+    if conn in bench.waiting:
+        bench.fail(f"insert of generation {old} after the set-up of {bench.gens[conn]} waits")
+    log(f"insert of generation {old} after a set-up of {bench.gens[conn]}: handed back at once")
+
+    # The next insert of the new generation is handed back once more, then waits
+    for attempt in range(2):
+        bench.insert(conn, bench.now + 3000)
+        await bench.run(LIFT_CYCLES + 2)
+        state = "waits" if conn in bench.waiting else "handed back"
+        log(f"insert {attempt + 1} of generation {bench.gens[conn]}: {state}")
+    if conn not in bench.waiting:
+        bench.fail("second insert of the new generation does not wait")
+    await bench.settle()
+    bench.finish("insert_behind_setup")
 
 
 @cocotb.test()

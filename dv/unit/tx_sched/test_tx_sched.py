@@ -532,6 +532,7 @@ class Bench:
     def add_conn(self, conn, ctx):
         self.ctx[conn] = copy.deepcopy(ctx)
         self.model.add_conn(conn, ctx)
+        self.setups.append((conn, lambda target: None, ctx["ctl"]["gen"]))
 
     def active_ctx(self, conn, next_psn=None, next_req_psn=None):
         ctx = CTX.blank()
@@ -578,7 +579,7 @@ class Bench:
                           model.pull_data_q):
                 table[conn] = []
             model.push_q[conn] = list(pushes)
-        self.setups.append((conn, change))
+        self.setups.append((conn, change, gen))
 
     def result(self, conn, gen, cwnd, pace, paced):
         self.results.append({"conn": conn, "gen": gen, "cwnd": cwnd, "pace": pace,
@@ -614,6 +615,7 @@ class Bench:
         dut.now.value = self.now
         dut.setup_valid.value = 0
         dut.setup_conn.value = 0
+        dut.setup_gen.value = 0
         dut.wake_valid.value = 0
         dut.wake.value = 0
         dut.res_valid.value = 0
@@ -710,13 +712,15 @@ class Bench:
             seen.add(conn)
         self.apply_modifications(granting)
         setup = None
-        if self.setups and self.setups[0][0] not in self.locked and self.setups[0][0] != granting:
+        if (self.tx_init and self.setups and self.setups[0][0] not in self.locked and
+                self.setups[0][0] != granting):
             setup = self.setups.popleft()
             setup[1](self.ctx[setup[0]])
             setup[1](self.model.ctx[setup[0]])
             self.last_activity = self.cycle
         dut.setup_valid.value = int(setup is not None)
         dut.setup_conn.value = setup[0] if setup else 0
+        dut.setup_gen.value = setup[2] if setup else 0
         dut.acq_ready.value = int(self.tx_init and self.held < MAX_HELD and
                                   self.rng.random() < self.acq_ready_rate)
         dut.acq_slot.value = self.free_slot()
