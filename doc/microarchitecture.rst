@@ -372,7 +372,7 @@ rue → tx_sched         valid          result (``rue_res_t``) to rate table
 rue → rate_port        valid          result, written to the CC segment
 loss → txn             req/rsp        completion walk (conn, context)
 regs → txn             valid/ready    teardown walk request (conn)
-regs → tx_sched        valid          set-up applied (conn)
+regs → tx_sched        valid          set-up applied (conn, generation)
 loss → txn             valid/ready    reclaim request (conn)
 any → tx_sched         valid/ready    wake (``wake_t``)
 =====================  =============  ====================================
@@ -487,25 +487,27 @@ Transmit event (``isz_tx_sched``)
    dropped. The data membership keeps the connection QUEUED all the while, so
    no drain needs a membership operation.
 
-   A set-up names its connection to the scheduler (``setup_valid``,
-   ``setup_conn``) in the cycle its release is written. If the connection has
-   a live copy, the copy becomes stale and the connection goes to the ready
-   list at once, so a new set-up never waits for the pacing time of the
-   previous one. Every other wake of a connection in the calendar is still
-   dropped, because lifting it on each ACK or request would cost an event and
-   a new insert each time. A connection that is paced again while its stale
-   copy waits takes the other copy, so it keeps its new pacing time. With both
-   copies stale, which needs two set-ups within one horizon of each other that
-   both find a live copy, an insert marks the connection pending instead. It
-   then leaves with whichever stale copy is drained first. If that slot comes
-   before its pacing time, its next event finds it held and places it again
-   with the freed copy. Otherwise its next paced packet leaves up to that slot
-   late, at most one horizon. A lift takes out only a copy already placed. An
-   insert of the earlier incarnation that still waits in the data membership's
-   output queue, behind list appends held up by a long drain, is placed after
-   the lift and keeps its old pacing time. Because a set-up needs the
-   connection IDLE, this needs the queue to hold the insert through a
-   teardown, its walk and the set-up command.
+   A set-up names its connection and its new generation to the scheduler
+   (``setup_valid``, ``setup_conn``, ``setup_gen``) in the cycle its release
+   is written. If the connection has a live copy, the copy becomes stale and
+   the connection goes to the ready list at once, so a new set-up never waits
+   for the pacing time of the previous one. Every other wake of a connection
+   in the calendar is still dropped, because lifting it on each ACK or request
+   would cost an event and a new insert each time. A connection that is paced
+   again while its stale copy waits takes the other copy, so it keeps its new
+   pacing time. With both copies stale, which needs two set-ups within one
+   horizon of each other that both find a live copy, an insert marks the
+   connection pending instead. It then leaves with whichever stale copy is
+   drained first. If that slot comes before its pacing time, its next event
+   finds it held and places it again with the freed copy. Otherwise its next
+   paced packet leaves up to that slot late, at most one horizon. Every insert
+   carries the generation it was decided under, and the place keeps the
+   generation of the last set-up. An insert of the earlier incarnation that
+   still waited in the data membership's output queue when the set-up came,
+   behind list appends held up by a long drain, is handed to the ready list at
+   once instead of being placed. The place then takes that generation, so the
+   first insert of the new incarnation is handed back once more before one is
+   placed.
 
    Each class keeps a membership state for every connection in a RAM
    (``isz_tx_member``). A wake queues a connection that is NONE and sets the

@@ -142,7 +142,7 @@ marked test whose harness does not build or whose simulation crashes still fails
 | loss walk length | Since the tail-loss probe, every walk that stops with packets in flight reads the tail descriptor. In `test_psn_wrap_edge_loss` the pushes then left 1.2 to 1.7 us later than before, the data window no longer filled with the default 4 us reorder window (peak 121 of 128, where the earlier build had 180 ns to spare), and the test now sets an 8 us reorder window. Whether the longer walk or changed congestion-window results slow the stream was not traced. A connection counts as having an RTT sample when `rack_t1` is not zero, so a sample sent at time 0 is taken as none. |
 | CIE NACK | `test_cie_nack_before_resend` (`dv/top/test_sender_recovery.py`) fails for a NACK taken 9 or 10 cycles before the timeout resend. The resend's transmit event asked for the connection in the cycle before the NACK or in the same cycle, so it holds the lock first, and its header leaves 9 or 10 cycles after the NACK against the test's 8. Found by reading the RTL: the scheduler keeps back a copy only when its push is at the head or the tail of the connection's `rnr_q`, so a copy whose push lies between them is still resent, and so is a copy that a timer walk finds lost after the resync has left, once a later receipt has replaced the NACK's. A reclaim reports `ST_RECLAIMED` for a push whose CIE status was decided but not yet reported, as the specification says, while a teardown reports the CIE status. A send behind packets in flight, after a walk that found the tail reported received, arms the retransmit timer for the present, which costs one extra walk each time. The bound of 500 ns on a late resend, probe or query in Loss recovery comes from the 70 to 140 ns seen in tests, not from a worst-case count. The new compares in the scheduler's build stage and in loss recovery have not been synthesized. |
 | ACK build | An ACK-class packet built just before the transmit stream stalls waits out the stall, because a header offered on the stream cannot change. While an ACK is owed and the stream stalls, no data event starts, so the output queue no longer fills during a stall. Unpaced data packets take their T1 when they are built, so their T1 leaves out any wait behind a stalled stream. The residence subtraction in front of the stream register has not been timed. |
-| pacing rules | A set-up takes its connection out of the calendar, but an insert of the earlier incarnation that still waits in the scheduler's data membership queue when the set-up is applied is placed afterwards and keeps its old pacing time. Each connection has two calendar places, so after two set-ups within one horizon (32.768 us) that each found it waiting, its next paced push waits for the first old slot, at most one horizon late. The calendar's link and place RAMs have not been synthesized. A header decided while its connection's previous header still waits in the release buffer carries the previous T1 plus the interval, which is early by as much as the previous header left late. Connections paced beyond the calendar are woken by a sweep every 16.384 us, whose load was not measured. The far mark and the blocked mark of the rate table (2,048 bits each at 2,048 connections) are flops, against the rule that an indexed array over 1,024 bits sits in a RAM macro, and have not been synthesized. The far mark changes the scheduler's design and has not had a design review. |
+| pacing rules | A set-up takes its connection out of the calendar, where each connection has two places. After two set-ups within one horizon (32.768 us) that each found it waiting, its next paced push waits for the first old slot, at most one horizon late. The calendar's link and place RAMs have not been synthesized. A header decided while its connection's previous header still waits in the release buffer carries the previous T1 plus the interval, which is early by as much as the previous header left late. Connections paced beyond the calendar are woken by a sweep every 16.384 us, whose load was not measured. The far mark and the blocked mark of the rate table (2,048 bits each at 2,048 connections) are flops, against the rule that an indexed array over 1,024 bits sits in a RAM macro, and have not been synthesized. The far mark changes the scheduler's design and has not had a design review. |
 | tags and counters | After power-up the TTT tag RAM holds unknown values and the init sweep steps them, so a gate-level run from X would deliver unknown tags, and a netlist test that answers deliveries needs that RAM preloaded. A drop or stale-timer event that the counter carry holds back can land a few cycles after a counter clear. When the NACK list empties between a NACK query and its answer, `NK_NONE_PENDING` is sent with no ACK owed for it. A NACK that arrives while an ACK sample waits for its retriggered rate event turns the stored sample into a NACK sample, so the increase of that ACK is lost. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver, 282 of them in the last synthesis of the 256-connection build (Synthesis, Transport after grant passing, the probe and the release buffer). With those drivers disabled its worst slack is +47.64 ps, with no failing endpoint. That run left out the 2,048-connection build, which was not synthesized again. Hold, the BC corner and placed timing have not run on the transport. |
 | layout | `make pnr` passes for the timer wheel, the timer request merge, the descriptor pool and the rate-update engine (see `syn/README.rst`), each with every net routed, no DRC violation and no negative setup or hold slack at WC or BC. The last three ran with inputs budgeted 150 ps after the clock edge, which counts the insertion delay of the launching flop's clock. The timer wheel ran with the earlier 50 ps. Even so, the descriptor pool needs 10,975 hold buffers in 18,472 cells, because its bypass register takes write data straight from the ports. The registers fail global routing from local congestion, and the rate port was stopped in the detailed router, both with the 50 ps budget. The ITT and TTT pools and loss recovery have not been laid out, nor have the scheduler and the context store, which stay in the list although both are over 40,000 cells. The receive processor and the transaction sublayer (about 56,400 and 57,200 standard cells) are not laid out, because they are over the 40,000 cells that a layout takes here and have no smaller build or split. |
