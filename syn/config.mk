@@ -45,6 +45,12 @@ export CORE_UTILIZATION ?= 40
 ifneq ($(filter $(SYNTH_TOP),isz_rate_port isz_regs_c256),)
 export CORE_UTILIZATION = 15
 endif
+
+# Spread the ITT and TTT pools, whose 46 and 60 RAM macros and wide response
+# buses overflow the horizontal tracks between the macros at 40 %
+ifneq ($(filter $(SYNTH_TOP),isz_itt_pool_c256 isz_ttt_pool_c256),)
+export CORE_UTILIZATION = 20
+endif
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 20
