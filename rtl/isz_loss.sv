@@ -502,6 +502,19 @@ module isz_loss #(
 
   assign ops_done = todo == '0 && !itt_wait && !ttt_wait;
 
+  // Count off a receipt as the last walk that carries it ends, and lift the hold of an ending NACK
+  // once no receipt is left to walk. The count is never taken below zero, because a walk queued
+  // before a teardown may end after the next set-up.
+  logic finish_done;
+  logic receipt_done;
+  logic hold_lifted;
+
+  assign finish_done = state == S_FINISH && cw_done && finish_step == FINISH_LAST &&
+      !desc_free_valid;
+  assign receipt_done = finish_done && !more && evt.note.receipt.valid &&
+      work.snd.receipt_walks != '0;
+  assign hold_lifted = receipt_done && work.snd.receipt_walks == 4'd1 && work.snd.ended_hold;
+
   // A received descriptor leaves once the free FIFO takes it
   assign retx_go   = state == S_RETX && retx_step == R_DECIDE && (!retx_received || free_room);
   assign retx_free = retx_go && retx_received;
@@ -1027,7 +1040,8 @@ module isz_loss #(
               cw_done <= 1'b1;
               more    <= more || cw_rsp_more;
             end
-            if (cw_done && finish_step == FINISH_LAST && !desc_free_valid) state <= S_RELEASE;
+            if (hold_lifted) want_wake <= 1'b1;
+            if (finish_done) state <= S_RELEASE;
           end
 
           default: state <= S_IDLE;
@@ -1271,6 +1285,10 @@ module isz_loss #(
           default: ;
         endcase
         if (cw_rsp_valid && cw_sent) work.txn <= cw_rsp_txn;
+        if (receipt_done) begin
+          work.snd.receipt_walks <= work.snd.receipt_walks - 1'b1;
+          if (work.snd.receipt_walks == 4'd1) work.snd.ended_hold <= 1'b0;
+        end
       end
 
       default: ;
@@ -1449,6 +1467,10 @@ module isz_loss #(
   a_ops_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       todo != '0 |-> state inside {S_WALK, S_SCAN, S_TAIL});
+
+  a_hold_counted :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      load && load_view.snd.ended_hold |-> load_view.snd.receipt_walks != '0);
 
   a_walk_lock_held :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cw_req_valid |-> active);

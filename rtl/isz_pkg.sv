@@ -232,6 +232,16 @@ package isz_pkg;
     len_t    length;
   } ulp_cpl_t;
 
+  // Ending NACK taken by the receive intake and not yet decided, which the scheduler's build
+  // stage compares with each push copy
+  localparam int NACK_ENDS = 4;
+
+  typedef struct packed {
+    logic  valid;
+    conn_t conn;
+    pidx_t itt_idx;
+  } nack_end_t;
+
   // Wire header, one 256-bit beat. Every packet type uses this layout and
   // leaves the fields it does not carry at zero.
   typedef struct packed {
@@ -345,7 +355,8 @@ package isz_pkg;
     logic        probe_pending;
     logic        scan_valid;
     pidx_t       scan_from;
-    logic [4:0]  reserved;
+    logic [3:0]  receipt_walks;
+    logic        ended_hold;
   } ctx_snd_t;
 
   typedef struct packed {

@@ -140,6 +140,7 @@ package isz_rx_ack;
                 act.itt_entry.data.dyn.code   = nack.nack_kind == NK_CIE ? nack.code : '0;
                 act.itt_entry.data.dyn.due    = now_t1;
                 act.wake_valid                = 1'b1;
+                act.ctx.snd.ended_hold        = 1'b1;
               end
             end
           end
@@ -159,6 +160,7 @@ package isz_rx_ack;
         endcase
         act.mask[SEG_TXN]  = itt_match;
         act.mask[SEG_PEER] = itt_match;
+        act.mask[SEG_SND]  = itt_match;
       end else if (evt.ptype == PT_BACK || evt.ptype == PT_EACK) begin
         // Take the peer's newer window state
         if (rcv_newer) begin
@@ -217,6 +219,9 @@ package isz_rx_ack;
         act.mask[SEG_PEER]        = 1'b1;
         act.mask[SEG_SND]         = 1'b1;
       end
+
+      // Count the receipt until its walk has run
+      if (act.fu_note.receipt.valid) act.ctx.snd.receipt_walks = ctx.snd.receipt_walks + 1'b1;
 
       // Send one rate event, or keep the sample for the retrigger
       if (sample_valid) begin

@@ -38,6 +38,8 @@ module isz_rx_intake #(
     // Events finished with
     input  logic                         done_valid,
     input  logic                 [EVENT_W-1:0] done_slot,
+    // Ending NACKs taken and not yet decided
+    output isz_pkg::nack_end_t   [isz_pkg::NACK_ENDS-1:0] nack_ends,
     output isz_pkg::cnt_evt_t            cnt
 );
 
@@ -110,8 +112,26 @@ module isz_rx_intake #(
   logic                            acquired_ready;
   logic          [ ACQUIRED_W-1:0] acquired_level;
 
-  // Hold the stream while the queue could not take the header already parsed
-  assign rx_tready = init_done && 32'(waiting_level) + 32'(parsed_valid) < DEPTH;
+  localparam int END_PTR_W = $clog2(NACK_ENDS);
+
+  // Ending NACKs, from the cycle after their handshake until stage C has decided them. Only the
+  // kind, attempt, connection and ITT index of beat_view are read.
+  // verilator lint_off UNUSEDSIGNAL
+  hdr_data_t                       beat_view;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                            beat_ends;
+  logic                            parsed_ends;
+  logic          [  NACK_ENDS-1:0] end_valid;
+  conn_t                           end_conn      [NACK_ENDS];
+  pidx_t                           end_itt       [NACK_ENDS];
+  logic          [  END_PTR_W-1:0] end_head;
+  logic          [  END_PTR_W-1:0] end_tail;
+  logic                            end_pop;
+
+  // Hold the stream while the queue could not take the header already parsed, and while the
+  // table of ending NACKs is full
+  assign rx_tready = init_done && 32'(waiting_level) + 32'(parsed_valid) < DEPTH &&
+      !end_valid[end_tail];
   assign beat_take = rx_tvalid && rx_tready;
   assign beat_type = pkt_type_e'(rx_tdata[255-:4]);
 
@@ -153,14 +173,56 @@ module isz_rx_intake #(
     end
   end
 
+  // Post a CIE NACK, or an RNR NACK of the last attempt, as its beat is taken. The scheduler's
+  // build stage compares each push copy with the table, because a transmit event that holds the
+  // lock ahead of the NACK would resend the copy from a context the NACK has not reached.
+  assign beat_view = hdr_data_t'(rx_tdata);
+  assign beat_ends = header_done && beat_state == BEAT_FIRST && beat_type == PT_NACK &&
+      (beat_view.nack_kind == NK_CIE || (beat_view.nack_kind == NK_RNR &&
+      beat_view.attempt == attempt_t'(RNR_RETRY_LIMIT))) && 32'(beat_view.dst_conn) < CFG.conns;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_valid <= '0;
+      end_head  <= '0;
+      end_tail  <= '0;
+    end else begin
+      if (beat_ends) begin
+        end_valid[end_tail] <= 1'b1;
+        end_tail            <= end_tail + 1'b1;
+      end
+      if (end_pop) begin
+        end_valid[end_head] <= 1'b0;
+        end_head            <= end_head + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_ends) begin
+      end_conn[end_tail] <= conn_t'(beat_view.dst_conn);
+      end_itt[end_tail]  <= pidx_t'(beat_view.itt_idx);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NACK_ENDS; i++) begin
+      nack_ends[i].valid   = end_valid[i];
+      nack_ends[i].conn    = end_conn[i];
+      nack_ends[i].itt_idx = end_itt[i];
+    end
+  end
+
   // Register the assembled header
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parsed_valid <= 1'b0;
       parsed_bad   <= 1'b0;
+      parsed_ends  <= 1'b0;
     end else begin
       parsed_valid <= header_done || header_bad;
       parsed_bad   <= header_bad;
+      parsed_ends  <= beat_ends;
     end
   end
 
@@ -202,11 +264,10 @@ module isz_rx_intake #(
         need.arm     = 1'b1;
         need.reclaim = 1'b1;
       end
-      // A NACK of a first copy needs no place for its receipt, because the copy set the received
-      // bit that the next ACK reports
+      // Every receipt has its own walk, because the scheduler holds resends after an ending NACK
+      // until the walks of the receipts before it have run
       PT_NACK: begin
-        need.fu   = data_view.nack_kind == NK_ORDER_WAIT || (data_view.attempt != '0 &&
-            (data_view.nack_kind == NK_RNR || data_view.nack_kind == NK_CIE));
+        need.fu   = data_view.nack_kind inside {NK_ORDER_WAIT, NK_RNR, NK_CIE};
         need.rue  = 1'b1;
         need.arm  = 1'b1;
         need.wake = 1'b1;
@@ -285,6 +346,17 @@ module isz_rx_intake #(
       if (done_valid) event_busy[done_slot] <= 1'b0;
     end
   end
+
+  // Mark the place of an ending NACK. Such a NACK needs no ULP credit, so it is never dropped at
+  // the head, and the places leave stage C in table order.
+  logic [EVENTS-1:0] event_ends;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) event_ends <= '0;
+    else if (admit) event_ends[event_free] <= parsed_ends;
+  end
+
+  assign end_pop = done_valid && event_ends[done_slot];
 
   // Keep each event once, for stage C
   logic [$bits(rx_evt_t)-1:0] evt_word;
@@ -397,6 +469,16 @@ module isz_rx_intake #(
   a_event_done_busy :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       done_valid |-> event_busy[done_slot] && !(head_drop && head.slot == done_slot));
+
+  a_ending_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) parsed_ends |-> admit);
+
+  a_ending_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) end_pop |-> end_valid[end_head]);
+
+  a_ending_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      head_drop |-> !event_ends[head.slot]);
 
   a_parsed_once :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(header_done && header_bad));

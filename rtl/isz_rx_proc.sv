@@ -92,6 +92,8 @@ module isz_rx_proc #(
     output logic                   [isz_pkg::ITT_GROUPS-1:0] itw_req_mask,
     output isz_pkg::itt_t                                    itw_req_wdata,
     // Counters and error queue
+    // Ending NACKs taken and not yet decided, for the scheduler
+    output isz_pkg::nack_end_t     [      isz_pkg::NACK_ENDS-1:0] nack_ends,
     output isz_pkg::cnt_evt_t                                cnt,
     output logic                                             errq_valid,
     output isz_pkg::errq_entry_t                             errq
@@ -172,6 +174,7 @@ module isz_rx_proc #(
       .evt          (c_evt),
       .done_valid   (evt_done),
       .done_slot    (evt_done_slot),
+      .nack_ends    (nack_ends),
       .cnt          (intake_cnt)
   );
 

@@ -628,6 +628,8 @@ module isz_transport #(
   );
 
   // Receive processor
+  nack_end_t [NACK_ENDS-1:0] nack_ends;
+
   isz_rx_proc #(
       .CFG  (CFG),
       .dlv_t(dlv_t),
@@ -707,6 +709,7 @@ module isz_transport #(
       .ttt_free_valid (ttt_free_valid[2]),
       .ttt_free_ready (ttt_free_ready[2]),
       .ttt_free_idx   (ttt_free_idx[2]),
+      .nack_ends      (nack_ends),
       .cnt            (rx_cnt),
       .errq_valid     (errq_valid[0]),
       .errq           (errq[0])
@@ -864,6 +867,7 @@ module isz_transport #(
       .tx_tdata        (tx_tdata),
       .tx_tlast        (tx_tlast),
       .tx_tuser        (tx_tuser),
+      .nack_ends       (nack_ends),
       .cnt             (tx_cnt),
       .errq_valid      (errq_valid[3]),
       .errq            (errq[3])

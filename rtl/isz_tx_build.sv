@@ -21,6 +21,7 @@ module isz_tx_build #(
     input  isz_pkg::ttt_t                                     build_ttt,
     // verilator lint_on UNUSEDSIGNAL
     input  isz_pkg::desc_t                                    build_desc,
+    input  isz_pkg::nack_end_t     [    isz_pkg::NACK_ENDS-1:0] nack_ends,
     input  logic                                              desc_alloc_valid,
     output logic                                              desc_alloc_ready,
     input  isz_pkg::pidx_t                                    desc_alloc_idx,
@@ -362,15 +363,30 @@ module isz_tx_build #(
 
   // Give a retransmission its new send time
   desc_t moved;
+  logic  queued;
+  logic  ending;
   logic  answered;
   logic  retx_kept;
   logic  probe_send;
 
   // Keep back a push copy whose push waits on rnr_q, because a NACK has answered its latest
   // attempt. Only the head and tail of the queue are compared, which covers the latest NACK.
-  assign answered = build_desc.st.ptype == PT_PUSH && !build_desc.dyn.resync &&
-      ctx.txn.rnr_q.valid && (build_desc.st.itt_idx == ctx.txn.rnr_q.head ||
-                              build_desc.st.itt_idx == ctx.txn.rnr_q.tail);
+  assign queued = ctx.txn.rnr_q.valid && (build_desc.st.itt_idx == ctx.txn.rnr_q.head ||
+                                          build_desc.st.itt_idx == ctx.txn.rnr_q.tail);
+
+  // Keep back as well a copy named by an ending NACK that the receive processor has taken but
+  // not yet decided. This event may hold the lock ahead of that NACK, so its context cannot
+  // show it.
+  always_comb begin
+    ending = 1'b0;
+    for (int i = 0; i < NACK_ENDS; i++) begin
+      if (nack_ends[i].valid && nack_ends[i].conn == req.conn &&
+          nack_ends[i].itt_idx == build_desc.st.itt_idx)
+        ending = 1'b1;
+    end
+  end
+
+  assign answered = build_desc.st.ptype == PT_PUSH && !build_desc.dyn.resync && (queued || ending);
   assign retx_kept = plan.data_path == DATA_RETX && answered;
   assign probe_send = !build_desc.dyn.order_hold && build_desc.dyn.retx_count < params.retx_limit &&
       !answered;

@@ -372,6 +372,8 @@ module isz_tx_decide #(
   logic                  pull_req_ok;
   logic                  push_ok;
   logic                  data_waiting;
+  logic                  retx_ok;
+  logic                  probe_ok;
   logic                  sendable;
   logic                  pace_hold;
 
@@ -400,9 +402,13 @@ module isz_tx_decide #(
   assign pull_data_ok = plan_ctx.txn.pull_data_q.valid && data_open && cwnd_open;
   assign pull_req_ok = plan_ctx.txn.pull_q.valid && request_open && reserve_open;
   assign push_ok = plan_ctx.txn.push_q.valid && data_open && cwnd_open;
-  assign sendable = plan_ctx.snd.retx.valid ||
-                    (plan_ctx.snd.probe_pending && plan_ctx.snd.send_order.valid) || pull_data_ok ||
-                    plan_ctx.txn.rnr_q.valid || pull_req_ok || push_ok;
+  // Resend nothing after an ending NACK until the walks of the receipts so far have freed the
+  // copies of its push. The walk that lifts the hold wakes the connection.
+  assign retx_ok = plan_ctx.snd.retx.valid && !plan_ctx.snd.ended_hold;
+  assign probe_ok = plan_ctx.snd.probe_pending && plan_ctx.snd.send_order.valid &&
+      !plan_ctx.snd.ended_hold;
+  assign sendable = retx_ok || probe_ok || pull_data_ok || plan_ctx.txn.rnr_q.valid ||
+                    pull_req_ok || push_ok;
 
   // Hold data until the pacing time, also after a result that cleared paced
   assign pace_hold = pace_current && pace_ahead > t1_t'(PACE_LEAD_NS);
@@ -438,9 +444,9 @@ module isz_tx_decide #(
       // Data class: retransmit, pull data, then the send queues
       if (sendable && pace_hold) begin
         plan.data_path = DATA_PACED;
-      end else if (plan_ctx.snd.retx.valid) begin
+      end else if (retx_ok) begin
         plan.data_path = DATA_RETX;
-      end else if (plan_ctx.snd.probe_pending && plan_ctx.snd.send_order.valid) begin
+      end else if (probe_ok) begin
         plan.data_path = DATA_PROBE;
       end else if (pull_data_ok) begin
         plan.data_path = DATA_PULL_DATA;

@@ -71,6 +71,7 @@ module isz_tx_sched #(
     output logic                  [                   255:0] tx_tdata,
     output logic                                             tx_tlast,
     output logic                  [                    63:0] tx_tuser,
+    input  isz_pkg::nack_end_t    [      isz_pkg::NACK_ENDS-1:0] nack_ends,
     output isz_pkg::cnt_evt_t                                cnt,
     output logic                                             errq_valid,
     output isz_pkg::errq_entry_t                             errq
@@ -432,6 +433,7 @@ module isz_tx_sched #(
       .build_candidate  (build_candidate),
       .build_ttt        (build_ttt),
       .build_desc       (build_desc),
+      .nack_ends        (nack_ends),
       .desc_alloc_valid (desc_alloc_valid),
       .desc_alloc_ready (desc_alloc_ready),
       .desc_alloc_idx   (desc_alloc_idx),

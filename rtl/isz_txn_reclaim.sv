@@ -547,6 +547,8 @@ module isz_txn_reclaim #(
       snd.query_pending     <= 1'b0;
       snd.probe_pending     <= 1'b0;
       snd.scan_valid        <= 1'b0;
+      snd.receipt_walks     <= '0;
+      snd.ended_hold        <= 1'b0;
       rcv.unacked           <= '0;
       rcv.ack_owed          <= 1'b0;
       rcv.ack_timer_armed   <= 1'b0;

@@ -75,6 +75,7 @@ module isz_rx_proc_c256 (
     output isz_pkg::pidx_t                                   itw_req_idx,
     output logic                   [isz_pkg::ITT_GROUPS-1:0] itw_req_mask,
     output isz_pkg::itt_t                                    itw_req_wdata,
+    output isz_pkg::nack_end_t     [      isz_pkg::NACK_ENDS-1:0] nack_ends,
     output isz_pkg::cnt_evt_t                                cnt,
     output logic                                             errq_valid,
     output isz_pkg::errq_entry_t                             errq

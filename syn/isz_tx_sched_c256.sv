@@ -64,6 +64,7 @@ module isz_tx_sched_c256 (
     output logic                  [                   255:0] tx_tdata,
     output logic                                             tx_tlast,
     output logic                  [                    63:0] tx_tuser,
+    input  isz_pkg::nack_end_t    [      isz_pkg::NACK_ENDS-1:0] nack_ends,
     output isz_pkg::cnt_evt_t                                cnt,
     output logic                                             errq_valid,
     output isz_pkg::errq_entry_t                             errq

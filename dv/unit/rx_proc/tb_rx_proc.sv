@@ -76,6 +76,7 @@ module tb_rx_proc #(
     output isz_pkg::pidx_t                           itw_req_idx,
     output logic                   [ isz_pkg::ITT_GROUPS-1:0] itw_req_mask,
     output isz_pkg::itt_t                            itw_req_wdata,
+    output isz_pkg::nack_end_t [isz_pkg::NACK_ENDS-1:0] nack_ends,
     output isz_pkg::cnt_evt_t                        cnt,
     output logic                                     errq_valid,
     output isz_pkg::errq_entry_t                     errq
@@ -174,6 +175,7 @@ module tb_rx_proc #(
       .itw_req_idx    (itw_req_idx),
       .itw_req_mask   (itw_req_mask),
       .itw_req_wdata  (itw_req_wdata),
+      .nack_ends      (nack_ends),
       .cnt            (cnt),
       .errq_valid     (errq_valid),
       .errq           (errq)

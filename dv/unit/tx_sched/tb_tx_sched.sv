@@ -65,6 +65,7 @@ module tb_tx_sched #(
     output logic                  [                   255:0] tx_tdata,
     output logic                                             tx_tlast,
     output logic                  [                    63:0] tx_tuser,
+    input  isz_pkg::nack_end_t    [      isz_pkg::NACK_ENDS-1:0] nack_ends,
     output isz_pkg::cnt_evt_t                                cnt,
     output logic                                             errq_valid,
     output isz_pkg::errq_entry_t                             errq,
@@ -166,6 +167,7 @@ module tb_tx_sched #(
       .tx_tdata        (tx_tdata),
       .tx_tlast        (tx_tlast),
       .tx_tuser        (tx_tuser),
+      .nack_ends       (nack_ends),
       .cnt             (cnt),
       .errq_valid      (errq_valid),
       .errq            (errq)

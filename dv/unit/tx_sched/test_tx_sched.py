@@ -640,6 +640,7 @@ class Bench:
         dut.ttt_rsp_rdata.value = 0
         dut.arm_ready.value = 0
         dut.tx_tready.value = 0
+        dut.nack_ends.value = 0
 
     async def wait_init(self):
         waited = 0

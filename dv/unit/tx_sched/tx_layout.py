@@ -58,7 +58,8 @@ SND = Struct(
     ("next_psn", 24), ("next_req_psn", 24), ("send_order", LIST), ("retx", LIST),
     ("tx_blocked", 1), ("retx_timer_armed", 1), ("rack_t1", 32), ("rack_rtt", 24),
     ("srtt", 24), ("rto_backoff", 4), ("last_ack_time", 32), ("query_pending", 1),
-    ("probe_pending", 1), ("scan_valid", 1), ("scan_from", POOL_W), ("reserved", 5))
+    ("probe_pending", 1), ("scan_valid", 1), ("scan_from", POOL_W), ("receipt_walks", 4),
+    ("ended_hold", 1))
 
 PEER = Struct(
     ("rcv_base", 24), ("ack_base", 24), ("rcv_bitmap", 128), ("ack_bitmap", 128),
