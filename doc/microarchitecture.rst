@@ -367,6 +367,7 @@ rx_proc → txn          credit stream  completion (``cpl_t``), ``rxc_*``
 rx_proc → txn          valid/ready    held-list walk request (conn)
 rx_proc → loss         valid/ready    ACK follow-up (conn)
 rx_proc → rue          valid/ready    rate event (``rue_evt_t``)
+rx_proc → tx_sched     flops          ending NACKs not yet decided
 rate_port → rue        valid/ready    retriggered rate event
 rue → tx_sched         valid          result (``rue_res_t``) to rate table
 rue → rate_port        valid          result, written to the CC segment
@@ -438,16 +439,29 @@ Transmit event (``isz_tx_sched``)
 
    A push copy whose ITT entry is the head or the tail of ``rnr_q`` is kept
    back, because the RNR or CIE NACK that queued the entry has answered the
-   latest attempt of the push, and a CIE NACK or an RNR NACK of attempt 7
-   has ended it. The build stage compares the copy's ``itt_idx`` with both
-   ends of the queue, so it needs no pool read. A kept-back head of the
-   retransmit list moves to the send-order list as a resend would, with a
-   new T1 and the same timer arm, but its header is not built and no
-   counter counts it. The event is re-queued, so the next event takes the
-   next entry, and the walk of the NACK frees the descriptor. A resync and
-   a pull request are never kept back. A copy whose entry lies between the
-   two ends is still resent, which needs three pushes of the connection on
-   ``rnr_q`` at once.
+   latest attempt of the push. A copy is kept back as well while the
+   receive intake holds an ending NACK (a CIE NACK, or an RNR NACK of
+   attempt 7) that names the copy's connection and ITT entry and that the
+   receive processor has not yet decided. The event may hold the lock
+   ahead of that NACK, so its context cannot show it. The build stage
+   compares the copy's ``itt_idx`` with both ends of the queue and with the
+   four entries of the intake's table (``nack_ends``), so it needs no pool
+   read. A kept-back head of the retransmit list moves to the send-order
+   list as a resend would, with a new T1 and the same timer arm, but its
+   header is not built and no counter counts it. The event is re-queued, so
+   the next event takes the next entry, and the walk of the NACK frees the
+   descriptor. A copy kept back for a NACK that turns out stale waits for
+   its next timeout. A resync and a pull request are never kept back.
+
+   Once the receive processor has applied an ending NACK, ``ended_hold`` in
+   SND stops every resend and probe of the connection until the walks of
+   all the retry receipts taken so far have run. Those walks free every
+   copy of the ended push, wherever it lies in either list, so no copy of
+   it is left to resend when the hold ends. In the meantime a data event
+   takes the other paths, so the resync and new pushes still leave. The
+   walk that lifts the hold wakes the data class. The walk that carries the
+   receipt reads only the first eight entries of the retransmit list, so a
+   copy further down that list is still resent once the hold ends.
 
    A data event with something to send waits in the calendar while the
    connection's pacing time is more than 128 ns ahead, whether or not its
@@ -567,18 +581,18 @@ Received header (``isz_rx_proc``)
    clear ``tx_blocked`` and wake the scheduler, send one rate event and
    queue one follow-up. An ACK whose follow-up finds the queue full arms
    ``TK_RETX`` for the present instead, and the fire runs the same walk.
-   An ACK with a retry receipt, and an RNR or CIE NACK of a retry, reserves
-   its follow-up place and hands the receipt to the walk in the follow-up's
+   An ACK with a retry receipt, and every RNR or CIE NACK, reserves its
+   follow-up place and hands the receipt to the walk in the follow-up's
    note, because the next receipt replaces the one in PEER. Two receipts
-   never merge into one follow-up. A NACK of a first copy reserves no place,
-   because that copy set the received bit that the next ACK reports.
-   NACKs act on the ITT entry whose index, RSN and
+   never merge into one follow-up. Each receipt taken adds one to
+   ``receipt_walks`` in SND, and the last walk that carries it takes one
+   off. NACKs act on the ITT entry whose index, RSN and
    attempt they echo. A CIE NACK writes its status and code into the entry,
    sets ``ITT_RESYNC_WAIT`` and queues the entry on ``rnr_q`` for its
    resync. An RNR NACK of attempt 7 is handled like a CIE NACK, with status
    ``ST_RETRY_EXHAUSTED``. Either NACK leaves its attempt as the retry
-   receipt, which frees every copy of the push, and its follow-up reports
-   the completion. Every ACK keeps its ``t1``, ``rx_time`` and
+   receipt, which frees every copy of the push, sets ``ended_hold``, and its
+   follow-up reports the completion. Every ACK keeps its ``t1``, ``rx_time`` and
    ``residence`` in the CC segment and sets ``has_sample``, and an RNR
    NACK that is retried sends its rate event from that sample, or none
    before the first ACK.
@@ -625,6 +639,12 @@ ACK follow-up (``isz_loss``)
    (up to eight entries) and frees each entry the peer reports received,
    linking its predecessor past it. Pull data stays on the list until it
    is resent, because its TTT entry is freed by the send-order walk.
+
+   A walk that carries a receipt and ends without re-queuing itself takes
+   one off ``receipt_walks``. When the count reaches zero it clears
+   ``ended_hold`` and wakes the data class. The count is never taken below
+   zero, because a walk queued before a teardown can end after the next
+   set-up.
 
    Until the first RTT sample (``rack_t1`` still zero) no packet is found
    lost by RACK, because none has been reported received.
@@ -874,6 +894,12 @@ event RAM, where it stays until it leaves stage C or is dropped for lack of
 ULP credit. The waiting and acquired queues carry only the place, the
 header fields that place the packet in its window (``rx_key_t``) and the
 output slots.
+
+The intake also enters each ending NACK (a CIE NACK, or an RNR NACK of
+attempt 7) in a four-entry table of connection and ITT index as its beat is
+taken, and removes it, in order, when the NACK leaves stage C. The
+scheduler's build stage reads the table from the next cycle on. While the
+table is full the intake holds the stream.
 
 Grants arrive in acquire order and fill eight grant slots in turn. Each
 grant is written to two RAMs, one with the fields that place the packet

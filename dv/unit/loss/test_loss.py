@@ -891,6 +891,37 @@ async def loss_receipts_behind_retry(dut):
 
 
 @cocotb.test()
+async def loss_receipt_count(dut):
+    """Each walk that carries a receipt takes one off receipt_walks as it ends, and the walk that
+    takes the last one off lifts ended_hold and wakes the data class. A walk without a receipt,
+    and a receipt walk that finds the count at zero, leave it alone."""
+    tb = LossHarness(dut, seed=12)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 1, srtt=1000, ended_hold=1, receipt_walks=2)
+    idxs = tb.send_list(1, [dict(st=dict(conn=1, psn=3), dyn=dict(send_t1=t1, attempt=0)),
+                            dict(st=dict(conn=1, psn=4), dyn=dict(send_t1=t1 + 1, attempt=0))])
+    tb.set_ctx(1, peer=dict(rcv_base=3, ack_base=3))
+
+    receipt = dict(valid=1, psn=9, attempt=0)
+    steps = [({}, 2, 1, [], False),
+             (dict(receipt=dict(valid=1, psn=3, attempt=0)), 1, 1, [idxs[0]], False),
+             (dict(receipt=receipt), 0, 0, [idxs[0]], True),
+             (dict(receipt=receipt), 0, 0, [idxs[0]], False)]
+    for note, walks, hold, freed, wake in steps:
+        wakes = len(tb.out["wake"])
+        tb.follow_up(1, **note)
+        await tb.settle()
+        snd = tb.get_ctx(1)["snd"]
+        woken = dict(conn=1, ack=0) in tb.out["wake"][wakes:]
+        cocotb.log.info("follow-up %s: receipt_walks %d, ended_hold %d, freed %s, data wake %s",
+                        note, snd["receipt_walks"], snd["ended_hold"], tb.desc_freed, woken)
+        assert (snd["receipt_walks"], snd["ended_hold"]) == (walks, hold)
+        assert tb.desc_freed == freed
+        assert woken == wake
+
+
+@cocotb.test()
 async def loss_resync_needs_ack(dut):
     """A resync of the data window is freed only when the peer reports its PSN acknowledged,
     not by the retry receipt that the NACK before it left behind."""

@@ -100,6 +100,7 @@ class Model:
         self.ack_packets = {}
         self.counts = {CNT_TX_PACKETS: 0, CNT_RETRANSMIT: 0, CNT_NACK_SENT: 0, CNT_RESYNC_SENT: 0}
         self.resyncs_first = []
+        self.ending = set()
         self.sent_times = {}
         self.offer_times = {}
         self.t1_times = {}
@@ -147,15 +148,22 @@ class Model:
         return None
 
     def answered(self, conn, idx):
-        """A push copy whose push is at the head or tail of the RNR queue is kept back."""
+        """A push copy whose push is at the head or tail of the RNR queue, or is named by an
+        ending NACK not yet decided, is kept back."""
         st, dyn = self.desc[idx]["st"], self.desc[idx]["dyn"]
         rnr = self.rnr_q[conn]
-        return (st["ptype"] == PT_PUSH and not dyn["resync"] and bool(rnr) and
-                st["itt_idx"] in (rnr[0], rnr[-1]))
+        queued = bool(rnr) and st["itt_idx"] in (rnr[0], rnr[-1])
+        return (st["ptype"] == PT_PUSH and not dyn["resync"] and
+                (queued or (conn, st["itt_idx"]) in self.ending))
+
+    def held(self, conn):
+        """After an ending NACK nothing is resent until its receipt walks have run."""
+        return bool(self.ctx[conn]["snd"]["ended_hold"])
 
     def keep_back(self, conn):
         """Move the answered copies at the head of the retransmit list to the send order."""
-        while self.retx[conn] and self.answered(conn, self.retx[conn][0]):
+        while (self.retx[conn] and not self.held(conn) and
+               self.answered(conn, self.retx[conn][0])):
             idx = self.retx[conn].pop(0)
             dyn = self.desc[idx]["dyn"]
             dyn["on_retx"] = 0
@@ -165,7 +173,7 @@ class Model:
     def next_data(self, conn, now_low):
         while True:
             self.keep_back(conn)
-            if self.retx[conn]:
+            if self.retx[conn] and not self.held(conn):
                 return ("retx", self.retx[conn][0])
             if self.pull_data_q[conn] and self.data_open(conn) and self.cwnd_open(conn):
                 return ("pull_data", self.pull_data_q[conn][0])
@@ -455,6 +463,7 @@ class Bench:
 
     def reset_state(self, desc_free):
         self.ctx = {conn: CTX.blank() for conn in range(CONNS)}
+        self.nack_ends = 0
         self.locked = set()
         self.acquires = deque()
         self.held = 0
@@ -761,6 +770,7 @@ class Bench:
 
         dut.tx_tready.value = int(self.rng.random() < self.tx_ready_rate)
         dut.arm_ready.value = int(self.rng.random() < self.arm_ready_rate)
+        dut.nack_ends.value = self.nack_ends
 
         await ReadOnly()
         self.observe()
@@ -1326,6 +1336,123 @@ async def answered_copies(dut):
                        f"{bench.ctx[conn]['snd']['probe_pending']}, expected the resync alone")
     bench.check_final()
     bench.finish("answered_copies")
+
+
+@cocotb.test()
+async def ending_nacks(dut):
+    """A copy named by an ending NACK in the receive table goes back to the send order unsent,
+    and a probe of one sends nothing. While ended_hold is set, no copy is resent or probed, but
+    the resync and new pushes still leave."""
+    bench = Bench(dut, seed=317)
+    await bench.start()
+    await bench.wait_init()
+    rng = bench.rng
+    model = bench.model
+    table_conns = [4, 15]
+    probe_conns = [6, 21]
+    hold_conns = [2, 33, 50]
+
+    def entry(conn, state):
+        record = ITT.blank()
+        record["st"].update(conn=conn, rsn=rng.randrange(PSN_MOD), op=OP_PUSH,
+                            length=rng.randrange(1, 4096), handle=rng.randrange(1 << 48))
+        record["dyn"].update(state=state, psn=rng.randrange(PSN_MOD),
+                             due=(bench.now - 1000) % T1_MOD)
+        return bench.new_itt(record)
+
+    def copy_of(conn, itt_idx, retx):
+        record = DESC.blank()
+        record["st"].update(conn=conn, ptype=PT_PUSH, psn=rng.randrange(PSN_MOD),
+                            rsn=rng.randrange(PSN_MOD), handle=rng.randrange(1 << 48),
+                            length=rng.randrange(1, 4096), itt_idx=itt_idx)
+        record["dyn"].update(send_t1=(bench.now - 4000) % T1_MOD, retx_count=1,
+                             on_retx=int(retx))
+        idx = bench.new_desc(record)
+        model.desc[idx]["closed"] = PT_PUSH
+        return idx
+
+    def queue(conn, ctx, order, retx, rnr, pushes=()):
+        bench.link(bench.desc, model.desc, order, "next")
+        bench.link(bench.desc, model.desc, retx, "next")
+        bench.link(bench.itt, model.itt, rnr, "q_next")
+        ctx["snd"]["send_order"] = bench.as_list(order)
+        ctx["snd"]["retx"] = bench.as_list(retx)
+        ctx["snd"]["retx_timer_armed"] = int(bool(order))
+        ctx["txn"]["rnr_q"] = bench.as_list(rnr)
+        ctx["txn"]["push_q"] = bench.as_list(list(pushes))
+        bench.add_conn(conn, ctx)
+        model.retx[conn] = list(retx)
+        model.rnr_q[conn] = list(rnr)
+        model.rnr_dues[conn] = set()
+        model.push_q[conn] = list(pushes)
+        model.send_order[conn] = [
+            {"st": model.desc[i]["st"], "resync": 0, "retry": 0, "attempt": 0, "idx": i}
+            for i in order]
+
+    # Retransmit lists with two copies of a push named in the table and one of another push
+    ending = []
+    for conn in table_conns:
+        ctx = bench.active_ctx(conn)
+        named = entry(conn, ITT_SENT)
+        other = entry(conn, ITT_SENT)
+        retx = [copy_of(conn, named, True), copy_of(conn, other, True),
+                copy_of(conn, named, True)]
+        rng.shuffle(retx)
+        queue(conn, ctx, [], retx, [])
+        ending.append((conn, named))
+
+    # Probes of a send-order tail named in the table
+    for conn in probe_conns:
+        ctx = bench.active_ctx(conn)
+        named = entry(conn, ITT_SENT)
+        ctx["snd"]["probe_pending"] = 1
+        queue(conn, ctx, [copy_of(conn, named, False)], [], [])
+        ending.append((conn, named))
+
+    # Held connections with copies to resend, a probe owed, a resync and new pushes
+    pushes = {}
+    for conn in hold_conns:
+        ctx = bench.active_ctx(conn)
+        ctx["snd"].update(ended_hold=1, receipt_walks=1, probe_pending=1)
+        other = entry(conn, ITT_SENT)
+        queued = bench.queue_itt(conn, ctx, OP_PUSH, rng.randrange(1, 4), rng.randrange(PSN_MOD))
+        queue(conn, ctx, [copy_of(conn, other, False)], [copy_of(conn, other, True)
+                                                          for _ in range(2)],
+              [entry(conn, ITT_RESYNC_WAIT)], queued)
+        pushes[conn] = len(queued)
+
+    # Name the copies as the receive intake would, oldest first
+    word = 0
+    for slot, (conn, idx) in enumerate(ending):
+        word |= NACK_END.pack({"valid": 1, "conn": conn, "itt_idx": idx}) << (slot * NACK_END.width)
+    bench.nack_ends = word
+    model.ending = set(ending)
+    log(f"ending NACKs named on connections {table_conns + probe_conns}, held connections "
+        f"{hold_conns}")
+
+    for conn in table_conns + probe_conns + hold_conns:
+        bench.wake(conn, 0)
+    await bench.settle()
+    for conn in table_conns:
+        sent = model.data_packets[conn]
+        log(f"conn {conn}: {sent} packets, two copies kept back")
+        if sent != 1:
+            bench.fail(f"conn {conn}: {sent} packets, expected the resend of the other push")
+    for conn in probe_conns:
+        if model.data_packets[conn] != 0 or bench.ctx[conn]["snd"]["probe_pending"]:
+            bench.fail(f"conn {conn}: {model.data_packets[conn]} packets, probe_pending "
+                       f"{bench.ctx[conn]['snd']['probe_pending']}, expected no probe")
+    for conn in hold_conns:
+        snd = bench.ctx[conn]["snd"]
+        log(f"held conn {conn}: {model.data_packets[conn]} packets")
+        if model.data_packets[conn] != 1 + pushes[conn] or not snd["probe_pending"]:
+            bench.fail(f"conn {conn}: {model.data_packets[conn]} packets, probe_pending "
+                       f"{snd['probe_pending']}, expected the resync and {pushes[conn]} pushes "
+                       "with the probe still owed")
+    bench.check_final()
+    bench.nack_ends = 0
+    model.ending = set()
+    bench.finish("ending_nacks")
 
 
 @cocotb.test()
