@@ -454,10 +454,10 @@ Transmit event (``isz_tx_sched``)
    its next timeout. A resync and a pull request are never kept back.
 
    Once the receive processor has applied an ending NACK, ``ended_hold`` in
-   SND stops every resend and probe of the connection until the walks of
-   all the retry receipts taken so far have run. Those walks free every
-   copy of the ended push, wherever it lies in either list, so no copy of
-   it is left to resend when the hold ends. In the meantime a data event
+   SND stops every resend and probe of the connection until no retry
+   receipt of the connection waits for its walk. The NACK's own walk frees
+   every copy of the ended push, wherever it lies in either list, so no
+   copy of it is left to resend when the hold ends. In the meantime a data event
    takes the other paths, so the resync and new pushes still leave. The
    walk that lifts the hold wakes the data class. The walk that carries the
    receipt reads only the first eight entries of the retransmit list, so a

@@ -1177,6 +1177,16 @@ module isz_rx_proc #(
   c_follow_up_merged :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_push && fu_merge);
 
+  // A connection's receipts wait in the follow-up queue or in loss recovery, at most 14 at once
+  a_receipt_walks_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      c_go && c_act.fu_note.receipt.valid |-> c_ctx.snd.receipt_walks != '1);
+
+  // Every counted receipt gets its walk, which counts it off
+  a_receipt_walked :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      d_out && d_first_act.fu_note.receipt.valid |-> fu_push);
+
   a_credits_positive :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (!rxd_valid || dlv_credits != '0) && (!rxc_valid || cpl_credits != '0));
