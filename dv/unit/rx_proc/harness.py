@@ -88,6 +88,8 @@ class Harness:
         self.acq_limit = None
         self.acq_waiting = None
         self.acq_stalls = 0
+        self.taken = []
+        self.ends = []
         self.params = dict(
             ack_count=4, ack_timeout_ns=1000, reorder_window_ns=500, rto_min_ns=2000,
             probe_min_ns=1000, retx_limit=3, lost_nack_timeout_ns=10000,
@@ -242,7 +244,16 @@ class Harness:
     def sample(self):
         dut = self.dut
         if self.beats and self.beats[0] is not None and int(dut.rx_tready.value):
+            self.taken.append((self.cycle, self.beats[0][0]))
             self.beats.popleft()
+
+        # Keep the ending NACKs the intake shows in each cycle, as (connection, ITT index)
+        word = int(dut.nack_ends.value)
+        kind = T["nack_end_t"]
+        width = kind.width
+        entries = [kind.unpack(word >> (slot * width) & ((1 << width) - 1))
+                   for slot in range(P.params["NACK_ENDS"])]
+        self.ends.append((self.cycle, [(e["conn"], e["itt_idx"]) for e in entries if e["valid"]]))
         if self.recycle:
             for d in self.dlv[self.recycled:]:
                 self.ttt.free.append(d["ttt_idx"])

@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parents[1]))
 
 from common import runner  # noqa: E402
-from harness import E, T, Harness  # noqa: E402
+from harness import E, P, T, Harness  # noqa: E402
 
 WITH_ULP = E["TTT_WITH_ULP"]
 
@@ -323,6 +323,56 @@ async def rx_nack(dut):
     assert note == dict(valid=1, req_window=1, psn=30, rsn=12, itt_idx=7, attempt=0,
                         code=E["PT_PULL_REQ"], receipt=dict(valid=0, psn=0, attempt=0))
     assert [w["ack"] for w in tb.out["wake"]] == [0]
+
+
+@cocotb.test()
+async def rx_ending_nacks(dut):
+    """A CIE NACK, or an RNR NACK of attempt 7, shows in the intake's table from the cycle after
+    its beat is taken until it is decided, and the intake holds the stream while the table is
+    full. Every RNR and CIE NACK that matches counts its receipt, and an ending one sets the
+    resend hold."""
+    tb = Harness(dut, seed=9)
+    tb.activate(1)
+    tb.activate(2)
+    await tb.start()
+    for idx in range(1, 7):
+        tb.itt.put(idx, st=dict(conn=1, rsn=idx, op=0, tag=idx),
+                   dyn=dict(state=E["ITT_SENT"], psn=40 + idx, attempt=7 if idx == 2 else 0))
+
+    # Hold the acquires so the table fills, then let them go
+    tb.acq_block = lambda cycle: cycle < 200
+    nacks = [(1, "NK_CIE", 1, 0), (1, "NK_RNR", 2, 7), (1, "NK_RNR", 3, 0), (2, "NK_CIE", 9, 0),
+             (1, "NK_CIE", 4, 0), (1, "NK_CIE", 5, 0), (1, "NK_CIE", 6, 0)]
+    words = {}
+    for conn, kind, idx, attempt in nacks:
+        tb.push(conn, ptype="PT_NACK", nack_kind=E[kind], itt_idx=idx, rsn=idx, psn=40 + idx,
+                attempt=attempt, code=0x21)
+        words[tb.beats[-1][0]] = (conn, idx, kind == "NK_CIE" or attempt == 7)
+    await tb.settle(400)
+
+    taken = {words[word][:2]: cycle for cycle, word in tb.taken if word in words}
+    shown = {}
+    for cycle, entries in tb.ends:
+        for entry in entries:
+            shown.setdefault(entry, []).append(cycle)
+    cocotb.log.info("NACKs taken at %s, shown in the table at %s", taken,
+                    {entry: (cycles[0], cycles[-1]) for entry, cycles in shown.items()})
+    full = [cycle for cycle, entries in tb.ends if len(entries) == P.params["NACK_ENDS"]]
+    for conn, idx, ending in words.values():
+        if ending:
+            assert shown[(conn, idx)][0] == taken[(conn, idx)] + 1
+        else:
+            assert (conn, idx) not in shown
+    assert full and taken[(1, 5)] > full[0] and taken[(1, 5)] >= 200
+    assert tb.ends[-1][1] == []
+
+    # Six receipts on conn 1, five of them ending. The CIE NACK of conn 2 names no entry.
+    snd = tb.get_ctx(1)["snd"]
+    cocotb.log.info("conn 1: receipt_walks %d, ended_hold %d, follow-ups %d", snd["receipt_walks"],
+                    snd["ended_hold"], len(tb.out["fu"]))
+    assert (snd["receipt_walks"], snd["ended_hold"]) == (6, 1)
+    assert tb.get_ctx(2)["snd"]["ended_hold"] == 0
+    assert len([n for c, n in tb.out["fu"] if c == 1 and n["receipt"]["valid"]]) == 6
 
 
 @cocotb.test()
