@@ -587,9 +587,12 @@ Received header (``isz_rx_proc``)
    never merge into one follow-up. Each receipt taken adds one to
    ``receipt_walks`` in SND, and the last walk that carries it takes one
    off. NACKs act on the ITT entry whose index, RSN and
-   attempt they echo. A CIE NACK writes its status and code into the entry,
-   sets ``ITT_RESYNC_WAIT`` and queues the entry on ``rnr_q`` for its
-   resync. An RNR NACK of attempt 7 is handled like a CIE NACK, with status
+   attempt they echo. An RNR NACK that is retried appends the entry to
+   ``rnr_q``. A CIE NACK writes its status and code into the entry, sets
+   ``ITT_RESYNC_WAIT`` and puts the entry at the head of ``rnr_q`` for its
+   resync. The queue is served from its head, so behind a retry the resync
+   would wait for that retry's due time. An RNR NACK of attempt 7 is handled
+   like a CIE NACK, with status
    ``ST_RETRY_EXHAUSTED``. Either NACK leaves its attempt as the retry
    receipt, which frees every copy of the push, sets ``ended_hold``, and its
    follow-up reports the completion. Every ACK keeps its ``t1``, ``rx_time`` and

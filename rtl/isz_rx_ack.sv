@@ -40,6 +40,7 @@ package isz_rx_ack;
     logic      [23:0] srtt_step;
     logic      [15:0] acked;
     logic             itt_match;
+    logic             ends;
     logic             sample_valid;
     logic      [16:0] stored_sum;
     logic      [15:0] stored_acked;
@@ -75,6 +76,9 @@ package isz_rx_ack;
 
       retry_offset = ctx.peer.retry_psn - ack.ack_base;
 
+    // A CIE NACK, or an RNR NACK of the last attempt, ends its push
+      ends = nack.nack_kind == NK_CIE || nack.attempt == attempt_t'(RNR_RETRY_LIMIT);
+
     // The NACK names an ITT entry, its RSN and its attempt
       itt_match = cls.itt_read && cls.itt_in_range && itt.st.conn == evt.conn &&
         itt.st.rsn == nack.rsn && itt.st.op == OP_PUSH && itt.dyn.state == ITT_SENT &&
@@ -93,20 +97,27 @@ package isz_rx_ack;
         case (nack.nack_kind)
           NK_RNR, NK_CIE: begin
             if (itt_match) begin
-              // Queue the transaction for a retry or a resync
+              // Queue the transaction for a retry at the tail, or for a resync at the head. A
+              // resync is due at once, and the queue is served from its head, so behind a retry
+              // it would wait for that retry's due time.
               act.itt_entry.valid           = 1'b1;
               act.itt_entry.idx             = pidx_t'(nack.itt_idx);
               act.itt_entry.mask[ITT_G_DYN] = 1'b1;
               act.itt_entry.data            = itt;
-              act.ctx.txn.rnr_q.tail        = pidx_t'(nack.itt_idx);
               act.ctx.txn.rnr_q.valid       = 1'b1;
-              if (ctx.txn.rnr_q.valid) begin
+              if (!ctx.txn.rnr_q.valid) begin
+                act.ctx.txn.rnr_q.head = pidx_t'(nack.itt_idx);
+                act.ctx.txn.rnr_q.tail = pidx_t'(nack.itt_idx);
+              end else if (ends) begin
+                act.ctx.txn.rnr_q.head           = pidx_t'(nack.itt_idx);
+                act.itt_entry.mask[ITT_G_Q_NEXT] = 1'b1;
+                act.itt_entry.data.q_next        = ctx.txn.rnr_q.head;
+              end else begin
+                act.ctx.txn.rnr_q.tail          = pidx_t'(nack.itt_idx);
                 act.itt_link.valid              = 1'b1;
                 act.itt_link.idx                = ctx.txn.rnr_q.tail;
                 act.itt_link.mask[ITT_G_Q_NEXT] = 1'b1;
                 act.itt_link.link               = pidx_t'(nack.itt_idx);
-              end else begin
-                act.ctx.txn.rnr_q.head = pidx_t'(nack.itt_idx);
               end
 
               // The NACK shows that this copy arrived, so report it like an acknowledged retry
@@ -119,7 +130,7 @@ package isz_rx_ack;
               act.fu_note.receipt.psn     = nack.psn;
               act.fu_note.receipt.attempt = nack.attempt;
 
-              if (nack.nack_kind == NK_RNR && nack.attempt != attempt_t'(RNR_RETRY_LIMIT)) begin
+              if (!ends) begin
                 act.itt_entry.data.dyn.state = ITT_RNR_WAIT;
                 act.itt_entry.data.dyn.due   = cls.rnr_deadline[T1_W-1:0];
                 // Arm only for an empty queue, because the queue is served from its head

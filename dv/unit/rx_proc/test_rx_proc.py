@@ -283,7 +283,8 @@ async def rx_nack_rate_sample(dut):
 
 @cocotb.test()
 async def rx_nack(dut):
-    """RNR and CIE NACKs queue their ITT entries, stale NACKs are ignored, others go to loss."""
+    """RNR NACKs queue their ITT entries at the tail of the RNR queue and CIE NACKs at its head,
+    stale NACKs are ignored, others go to loss."""
     tb = Harness(dut, seed=6)
     tb.activate(1)
     await tb.start()
@@ -316,8 +317,9 @@ async def rx_nack(dut):
     entry = tb.itt.get(4)
     assert entry["dyn"]["state"] == E["ITT_RESYNC_WAIT"]
     assert entry["dyn"]["status"] == E["ST_CIE"] and entry["dyn"]["code"] == 0x33
-    assert tb.itt.get(3)["q_next"] == 4
-    assert tb.get_ctx(1)["txn"]["rnr_q"] == dict(head=3, tail=4, valid=1)
+    # The resync goes ahead of the retry, which is not yet due
+    assert tb.itt.get(4)["q_next"] == 3
+    assert tb.get_ctx(1)["txn"]["rnr_q"] == dict(head=4, tail=3, valid=1)
     assert tb.count("CNT_NACK_RECEIVED") == 4
     note = tb.out["fu"][-1][1]
     assert note == dict(valid=1, req_window=1, psn=30, rsn=12, itt_idx=7, attempt=0,
