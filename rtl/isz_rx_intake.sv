@@ -264,8 +264,8 @@ module isz_rx_intake #(
         need.arm     = 1'b1;
         need.reclaim = 1'b1;
       end
-      // Every receipt has its own walk, because the scheduler holds resends after an ending NACK
-      // until the walks of the receipts before it have run
+      // Give every RNR or CIE NACK a follow-up place, because receipt_walks counts its receipt
+      // until the walk that carries it ends
       PT_NACK: begin
         need.fu   = data_view.nack_kind inside {NK_ORDER_WAIT, NK_RNR, NK_CIE};
         need.rue  = 1'b1;
@@ -474,7 +474,8 @@ module isz_rx_intake #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) parsed_ends |-> admit);
 
   a_ending_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) end_pop |-> end_valid[end_head]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      end_pop |-> end_valid[end_head]);
 
   a_ending_not_dropped :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -91,9 +91,9 @@ module isz_rx_proc #(
     output isz_pkg::pidx_t                                   itw_req_idx,
     output logic                   [isz_pkg::ITT_GROUPS-1:0] itw_req_mask,
     output isz_pkg::itt_t                                    itw_req_wdata,
-    // Counters and error queue
     // Ending NACKs taken and not yet decided, for the scheduler
     output isz_pkg::nack_end_t     [      isz_pkg::NACK_ENDS-1:0] nack_ends,
+    // Counters and error queue
     output isz_pkg::cnt_evt_t                                cnt,
     output logic                                             errq_valid,
     output isz_pkg::errq_entry_t                             errq
@@ -1177,7 +1177,8 @@ module isz_rx_proc #(
   c_follow_up_merged :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_push && fu_merge);
 
-  // A connection's receipts wait in the follow-up queue or in loss recovery, at most 14 at once
+  // A connection's receipts wait in the ten follow-up places or among the four walks of loss
+  // recovery, so the count never wraps
   a_receipt_walks_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       c_go && c_act.fu_note.receipt.valid |-> c_ctx.snd.receipt_walks != '1);

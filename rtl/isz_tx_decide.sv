@@ -402,8 +402,9 @@ module isz_tx_decide #(
   assign pull_data_ok = plan_ctx.txn.pull_data_q.valid && data_open && cwnd_open;
   assign pull_req_ok = plan_ctx.txn.pull_q.valid && request_open && reserve_open;
   assign push_ok = plan_ctx.txn.push_q.valid && data_open && cwnd_open;
-  // Resend nothing after an ending NACK until the walks of the receipts so far have freed the
-  // copies of its push. The walk that lifts the hold wakes the connection.
+  // Resend and probe nothing after an ending NACK while a receipt waits for its walk, because the
+  // walk of the NACK's own receipt frees the copies of its push. The walk that lifts the hold
+  // wakes the connection.
   assign retx_ok = plan_ctx.snd.retx.valid && !plan_ctx.snd.ended_hold;
   assign probe_ok = plan_ctx.snd.probe_pending && plan_ctx.snd.send_order.valid &&
       !plan_ctx.snd.ended_hold;
