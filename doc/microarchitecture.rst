@@ -457,11 +457,11 @@ Transmit event (``isz_tx_sched``)
    SND stops every resend and probe of the connection until no retry
    receipt of the connection waits for its walk. The NACK's own walk frees
    every copy of the ended push, wherever it lies in either list, so no
-   copy of it is left to resend when the hold ends. In the meantime a data event
-   takes the other paths, so the resync and new pushes still leave. The
-   walk that lifts the hold wakes the data class. The walk that carries the
-   receipt reads only the first eight entries of the retransmit list, so a
-   copy further down that list is still resent once the hold ends.
+   copy of it is left to resend when the hold ends. In the meantime a data
+   event takes the other paths, so the resync and new pushes still leave.
+   The walk that lifts the hold wakes the data class. The walk that carries
+   the receipt reads only the first eight entries of the retransmit list,
+   so a copy further down that list is still resent once the hold ends.
 
    A data event with something to send waits in the calendar while the
    connection's pacing time is more than 128 ns ahead, whether or not its
@@ -586,17 +586,16 @@ Received header (``isz_rx_proc``)
    note, because the next receipt replaces the one in PEER. Two receipts
    never merge into one follow-up. Each receipt taken adds one to
    ``receipt_walks`` in SND, and the last walk that carries it takes one
-   off. NACKs act on the ITT entry whose index, RSN and
-   attempt they echo. An RNR NACK that is retried appends the entry to
-   ``rnr_q``. A CIE NACK writes its status and code into the entry, sets
-   ``ITT_RESYNC_WAIT`` and puts the entry at the head of ``rnr_q`` for its
-   resync. The queue is served from its head, so behind a retry the resync
-   would wait for that retry's due time. An RNR NACK of attempt 7 is handled
-   like a CIE NACK, with status
-   ``ST_RETRY_EXHAUSTED``. Either NACK leaves its attempt as the retry
-   receipt, which frees every copy of the push, sets ``ended_hold``, and its
-   follow-up reports the completion. Every ACK keeps its ``t1``, ``rx_time`` and
-   ``residence`` in the CC segment and sets ``has_sample``, and an RNR
+   off. NACKs act on the ITT entry whose index, RSN and attempt they echo.
+   An RNR NACK that is retried appends the entry to ``rnr_q``. A CIE NACK
+   writes its status and code into the entry, sets ``ITT_RESYNC_WAIT`` and
+   puts the entry at the head of ``rnr_q`` for its resync. The queue is
+   served from its head, so behind a retry the resync would wait for that
+   retry's due time. An RNR NACK of attempt 7 is handled like a CIE NACK,
+   with status ``ST_RETRY_EXHAUSTED``. Either NACK leaves its attempt as the
+   retry receipt, which frees every copy of the push, sets ``ended_hold``,
+   and its follow-up reports the completion. Every ACK keeps its ``t1``,
+   ``rx_time`` and ``residence`` in the CC segment and sets ``has_sample``, and an RNR
    NACK that is retried sends its rate event from that sample, or none
    before the first ACK.
 
