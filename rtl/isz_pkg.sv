@@ -430,7 +430,8 @@ package isz_pkg;
     list_t      target_rnr_q;
     logic [POOL_W:0] itt_count;
     logic [POOL_W:0] ttt_count;
-    logic [3:0] reserved;
+    logic       rnr_tail_resync;
+    logic [2:0] reserved;
   } ctx_txn_t;
 
   // Rate-update engine state is opaque here; isz_rue_pkg::cc_state_t gives its fields.

@@ -97,28 +97,33 @@ package isz_rx_ack;
         case (nack.nack_kind)
           NK_RNR, NK_CIE: begin
             if (itt_match) begin
-              // Queue the transaction for a retry at the tail, or for a resync at the head. A
-              // resync is due at once, and the queue is served from its head, so behind a retry
-              // it would wait for that retry's due time.
+              // Queue the transaction at the tail, or a resync at the head while a retry waits
+              // at the tail. The queue is served from its head, so behind a retry a resync would
+              // wait for the retry's due time. Resyncs stay in NACK order unless a retry waits.
               act.itt_entry.valid           = 1'b1;
               act.itt_entry.idx             = pidx_t'(nack.itt_idx);
               act.itt_entry.mask[ITT_G_DYN] = 1'b1;
               act.itt_entry.data            = itt;
               act.ctx.txn.rnr_q.valid       = 1'b1;
               if (!ctx.txn.rnr_q.valid) begin
-                act.ctx.txn.rnr_q.head = pidx_t'(nack.itt_idx);
-                act.ctx.txn.rnr_q.tail = pidx_t'(nack.itt_idx);
-              end else if (ends) begin
+                act.ctx.txn.rnr_q.head      = pidx_t'(nack.itt_idx);
+                act.ctx.txn.rnr_q.tail      = pidx_t'(nack.itt_idx);
+                act.ctx.txn.rnr_tail_resync = ends;
+              end else if (ends && !ctx.txn.rnr_tail_resync) begin
                 act.ctx.txn.rnr_q.head           = pidx_t'(nack.itt_idx);
                 act.itt_entry.mask[ITT_G_Q_NEXT] = 1'b1;
                 act.itt_entry.data.q_next        = ctx.txn.rnr_q.head;
               end else begin
                 act.ctx.txn.rnr_q.tail          = pidx_t'(nack.itt_idx);
+                act.ctx.txn.rnr_tail_resync     = ends;
                 act.itt_link.valid              = 1'b1;
                 act.itt_link.idx                = ctx.txn.rnr_q.tail;
                 act.itt_link.mask[ITT_G_Q_NEXT] = 1'b1;
                 act.itt_link.link               = pidx_t'(nack.itt_idx);
               end
+
+              // The peer answered, so the next timeout runs from the base value
+              act.ctx.snd.rto_backoff = '0;
 
               // The NACK shows that this copy arrived, so report it like an acknowledged retry
               act.ctx.peer.retry_valid   = 1'b1;

@@ -566,6 +566,7 @@ module isz_txn_reclaim #(
       txn.push_q            <= '0;
       txn.pull_q            <= '0;
       txn.rnr_q             <= '0;
+      txn.rnr_tail_resync   <= 1'b0;
       txn.ttt_list          <= '0;
       txn.pull_data_q       <= '0;
       txn.target_rnr_q      <= '0;

@@ -328,6 +328,49 @@ async def rx_nack(dut):
 
 
 @cocotb.test()
+async def rx_resync_order(dut):
+    """Ending NACKs queue their resyncs at the tail of the RNR queue while its tail is a resync,
+    so the resyncs leave in NACK order, and at its head while a retry waits at the tail. Every
+    RNR or CIE NACK that matches returns the retransmit timeout to its base value."""
+    tb = Harness(dut, seed=8)
+    tb.activate(2)
+    await tb.start()
+    tb.set_ctx(2, snd=dict(rto_backoff=3))
+    for idx in (5, 6, 9, 10):
+        tb.itt.put(idx, st=dict(conn=2, rsn=idx, op=0, tag=idx),
+                   dyn=dict(state=E["ITT_SENT"], psn=50 + idx, attempt=0))
+
+    # Two CIE NACKs, an RNR NACK to retry and a CIE NACK, each taken on its own
+    steps = [("NK_CIE", 5, dict(head=5, tail=5, valid=1), 1),
+             ("NK_CIE", 6, dict(head=5, tail=6, valid=1), 1),
+             ("NK_RNR", 9, dict(head=5, tail=9, valid=1), 0),
+             ("NK_CIE", 10, dict(head=10, tail=9, valid=1), 0)]
+    for kind, idx, queue, tail_resync in steps:
+        tb.push(2, ptype="PT_NACK", nack_kind=E[kind], itt_idx=idx, rsn=idx, psn=50 + idx,
+                attempt=0, code=0x44, delay=5)
+        await tb.settle()
+        txn, snd = tb.get_ctx(2)["txn"], tb.get_ctx(2)["snd"]
+        cocotb.log.info("%s of ITT entry %d: rnr_q %s, rnr_tail_resync %d, rto_backoff %d", kind,
+                        idx, txn["rnr_q"], txn["rnr_tail_resync"], snd["rto_backoff"])
+        assert txn["rnr_q"] == queue and txn["rnr_tail_resync"] == tail_resync
+        assert snd["rto_backoff"] == 0
+        tb.set_ctx(2, snd=dict(rto_backoff=2))
+
+    # Follow the links from the head
+    order = [10]
+    while order[-1] != 9:
+        order.append(tb.itt.get(order[-1])["q_next"])
+    cocotb.log.info("RNR queue %s", order)
+    assert order == [10, 5, 6, 9]
+
+    # A stale NACK leaves the backoff alone
+    tb.push(2, ptype="PT_NACK", nack_kind=E["NK_CIE"], itt_idx=5, rsn=5, psn=55, attempt=0,
+            code=0x44)
+    await tb.settle()
+    assert tb.get_ctx(2)["snd"]["rto_backoff"] == 2
+
+
+@cocotb.test()
 async def rx_ending_nacks(dut):
     """A CIE NACK, or an RNR NACK of attempt 7, shows in the intake's table from the cycle after
     its beat is taken until it is decided, and the intake holds the stream while the table is

@@ -87,7 +87,7 @@ RCV = Struct(
 TXN = Struct(
     ("next_rsn", 24), ("itt_list", LIST), ("push_q", LIST), ("pull_q", LIST), ("rnr_q", LIST),
     ("ttt_list", LIST), ("pull_data_q", LIST), ("target_rnr_q", LIST),
-    ("itt_count", POOL_W + 1), ("ttt_count", POOL_W + 1), ("reserved", 4))
+    ("itt_count", POOL_W + 1), ("ttt_count", POOL_W + 1), ("rnr_tail_resync", 1), ("reserved", 3))
 
 CC = Struct(
     ("state", 128), ("pending", 1), ("retrigger", 1), ("has_sample", 1), ("sample_kind", 2),

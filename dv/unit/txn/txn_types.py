@@ -70,7 +70,7 @@ SND = Struct([
     ("next_psn", 24), ("next_req_psn", 24), ("send_order", LIST), ("retx", LIST),
     ("tx_blocked", 1), ("retx_timer_armed", 1), ("rack_t1", 32), ("rack_rtt", 24), ("srtt", 24),
     ("rto_backoff", 4), ("last_ack_time", 32), ("query_pending", 1), ("probe_pending", 1),
-    ("scan_valid", 1), ("scan_from", POOL_W), ("reserved", 5)])
+    ("scan_valid", 1), ("scan_from", POOL_W), ("receipt_walks", 4), ("ended_hold", 1)])
 
 PEER = Struct([
     ("rcv_base", 24), ("ack_base", 24), ("rcv_bitmap", 128), ("ack_bitmap", 128),
@@ -95,7 +95,8 @@ RCV = Struct([
 TXN = Struct([
     ("next_rsn", 24), ("itt_list", LIST), ("push_q", LIST), ("pull_q", LIST), ("rnr_q", LIST),
     ("ttt_list", LIST), ("pull_data_q", LIST), ("target_rnr_q", LIST),
-    ("itt_count", POOL_W + 1), ("ttt_count", POOL_W + 1), ("reserved", 4)])
+    ("itt_count", POOL_W + 1), ("ttt_count", POOL_W + 1), ("rnr_tail_resync", 1),
+    ("reserved", 3)])
 
 CC = Struct([
     ("state", 128), ("pending", 1), ("retrigger", 1), ("has_sample", 1), ("sample_kind", 2),
