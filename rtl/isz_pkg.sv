@@ -240,6 +240,7 @@ package isz_pkg;
     logic  valid;
     conn_t conn;
     pidx_t itt_idx;
+    rsn_t  rsn;
   } nack_end_t;
 
   // Wire header, one 256-bit beat. Every packet type uses this layout and

@@ -115,7 +115,7 @@ module isz_rx_intake #(
   localparam int END_PTR_W = $clog2(NACK_ENDS);
 
   // Ending NACKs, from the cycle after their handshake until stage C has decided them. Only the
-  // kind, attempt, connection and ITT index of beat_view are read.
+  // kind, attempt, connection, RSN and ITT index of beat_view are read.
   // verilator lint_off UNUSEDSIGNAL
   hdr_data_t                       beat_view;
   // verilator lint_on UNUSEDSIGNAL
@@ -124,6 +124,7 @@ module isz_rx_intake #(
   logic          [  NACK_ENDS-1:0] end_valid;
   conn_t                           end_conn      [NACK_ENDS];
   pidx_t                           end_itt       [NACK_ENDS];
+  rsn_t                            end_rsn       [NACK_ENDS];
   logic          [  END_PTR_W-1:0] end_head;
   logic          [  END_PTR_W-1:0] end_tail;
   logic                            end_pop;
@@ -202,6 +203,7 @@ module isz_rx_intake #(
     if (beat_ends) begin
       end_conn[end_tail] <= conn_t'(beat_view.dst_conn);
       end_itt[end_tail]  <= pidx_t'(beat_view.itt_idx);
+      end_rsn[end_tail]  <= beat_view.rsn;
     end
   end
 
@@ -210,6 +212,7 @@ module isz_rx_intake #(
       nack_ends[i].valid   = end_valid[i];
       nack_ends[i].conn    = end_conn[i];
       nack_ends[i].itt_idx = end_itt[i];
+      nack_ends[i].rsn     = end_rsn[i];
     end
   end
 

@@ -376,12 +376,12 @@ module isz_tx_build #(
 
   // Keep back as well a copy named by an ending NACK that the receive processor has taken but
   // not yet decided. This event may hold the lock ahead of that NACK, so its context cannot
-  // show it.
+  // show it. The RSN keeps a late NACK from holding a copy of the push that reused its entry.
   always_comb begin
     ending = 1'b0;
     for (int i = 0; i < NACK_ENDS; i++) begin
       if (nack_ends[i].valid && nack_ends[i].conn == req.conn &&
-          nack_ends[i].itt_idx == build_desc.st.itt_idx)
+          nack_ends[i].itt_idx == build_desc.st.itt_idx && nack_ends[i].rsn == build_desc.st.rsn)
         ending = 1'b1;
     end
   end
@@ -500,6 +500,9 @@ module isz_tx_build #(
             d.user                 = data_user(data_header(moved, ctx.ctl.peer_conn, req.conn));
             d.cnt[CNT_RETRANSMIT]  = 1'b1;
             d.cnt[CNT_RESYNC_SENT] = build_desc.dyn.resync;
+          end else if (build_desc.dyn.retx_count != '0) begin
+            // Take back the resend that loss recovery counted when it found the copy lost
+            d.entry.dyn.retx_count = build_desc.dyn.retx_count - 1'b1;
           end
         end
         // Resend the send-order tail where it stands, so the list stays in send order. A held

@@ -149,12 +149,12 @@ class Model:
 
     def answered(self, conn, idx):
         """A push copy whose push is at the head or tail of the RNR queue, or is named by an
-        ending NACK not yet decided, is kept back."""
+        ending NACK not yet decided (by ITT index and RSN), is kept back."""
         st, dyn = self.desc[idx]["st"], self.desc[idx]["dyn"]
         rnr = self.rnr_q[conn]
         queued = bool(rnr) and st["itt_idx"] in (rnr[0], rnr[-1])
         return (st["ptype"] == PT_PUSH and not dyn["resync"] and
-                (queued or (conn, st["itt_idx"]) in self.ending))
+                (queued or (conn, st["itt_idx"], st["rsn"]) in self.ending))
 
     def held(self, conn):
         """After an ending NACK nothing is resent until its receipt walks have run."""
@@ -167,8 +167,10 @@ class Model:
             idx = self.retx[conn].pop(0)
             dyn = self.desc[idx]["dyn"]
             dyn["on_retx"] = 0
+            dyn["retx_count"] = max(dyn["retx_count"] - 1, 0)
             self.place(conn, {"st": self.desc[idx]["st"], "resync": dyn["resync"],
-                              "retry": dyn["retry"], "attempt": dyn["attempt"], "idx": idx})
+                              "retry": dyn["retry"], "attempt": dyn["attempt"], "idx": idx,
+                              "retx_count": dyn["retx_count"]})
 
     def next_data(self, conn, now_low):
         while True:
@@ -945,9 +947,10 @@ class Bench:
                     if desc["st"][name] != value:
                         self.fail(f"conn {conn} send order {position} st.{name} "
                                   f"{desc['st'][name]:#x} expected {value:#x}")
-                for name in ("resync", "retry", "attempt"):
-                    if desc["dyn"][name] != record[name]:
-                        self.fail(f"conn {conn} send order {position} dyn.{name}")
+                for name in ("resync", "retry", "attempt", "retx_count"):
+                    if name in record and desc["dyn"][name] != record[name]:
+                        self.fail(f"conn {conn} send order {position} dyn.{name} "
+                                  f"{desc['dyn'][name]} expected {record[name]}")
                 if desc["dyn"]["on_retx"]:
                     self.fail(f"conn {conn} send order {position} still on_retx")
                 if "idx" not in record and record["st"]["ptype"] == PT_PULL_REQ and \
@@ -1341,8 +1344,9 @@ async def answered_copies(dut):
 @cocotb.test()
 async def ending_nacks(dut):
     """A copy named by an ending NACK in the receive table goes back to the send order unsent,
-    and a probe of one sends nothing. While ended_hold is set, no copy is resent or probed, but
-    the resync and new pushes still leave."""
+    with the resend that found it lost taken off its count, and a probe of one sends nothing. A
+    copy of a push that reused the named ITT entry (another RSN) is resent. While ended_hold is
+    set, no copy is resent or probed, but the resync and new pushes still leave."""
     bench = Bench(dut, seed=317)
     await bench.start()
     await bench.wait_init()
@@ -1360,12 +1364,14 @@ async def ending_nacks(dut):
                              due=(bench.now - 1000) % T1_MOD)
         return bench.new_itt(record)
 
-    def copy_of(conn, itt_idx, retx):
+    def copy_of(conn, itt_idx, retx, rsn=None):
         record = DESC.blank()
+        if rsn is None:
+            rsn = model.itt[itt_idx]["st"]["rsn"]
         record["st"].update(conn=conn, ptype=PT_PUSH, psn=rng.randrange(PSN_MOD),
-                            rsn=rng.randrange(PSN_MOD), handle=rng.randrange(1 << 48),
+                            rsn=rsn, handle=rng.randrange(1 << 48),
                             length=rng.randrange(1, 4096), itt_idx=itt_idx)
-        record["dyn"].update(send_t1=(bench.now - 4000) % T1_MOD, retx_count=1,
+        record["dyn"].update(send_t1=(bench.now - 4000) % T1_MOD, retx_count=1 + int(retx),
                              on_retx=int(retx))
         idx = bench.new_desc(record)
         model.desc[idx]["closed"] = PT_PUSH
@@ -1389,14 +1395,16 @@ async def ending_nacks(dut):
             {"st": model.desc[i]["st"], "resync": 0, "retry": 0, "attempt": 0, "idx": i}
             for i in order]
 
-    # Retransmit lists with two copies of a push named in the table and one of another push
+    # Retransmit lists with two copies of a push named in the table, one of another push and
+    # one of an earlier push of the named entry
     ending = []
     for conn in table_conns:
         ctx = bench.active_ctx(conn)
         named = entry(conn, ITT_SENT)
         other = entry(conn, ITT_SENT)
+        earlier = (model.itt[named]["st"]["rsn"] - 1) % PSN_MOD
         retx = [copy_of(conn, named, True), copy_of(conn, other, True),
-                copy_of(conn, named, True)]
+                copy_of(conn, named, True), copy_of(conn, named, True, rsn=earlier)]
         rng.shuffle(retx)
         queue(conn, ctx, [], retx, [])
         ending.append((conn, named))
@@ -1423,10 +1431,14 @@ async def ending_nacks(dut):
 
     # Name the copies as the receive intake would, oldest first
     word = 0
+    named = set()
     for slot, (conn, idx) in enumerate(ending):
-        word |= NACK_END.pack({"valid": 1, "conn": conn, "itt_idx": idx}) << (slot * NACK_END.width)
+        rsn = model.itt[idx]["st"]["rsn"]
+        word |= NACK_END.pack({"valid": 1, "conn": conn, "itt_idx": idx, "rsn": rsn}) << (
+            slot * NACK_END.width)
+        named.add((conn, idx, rsn))
     bench.nack_ends = word
-    model.ending = set(ending)
+    model.ending = named
     log(f"ending NACKs named on connections {table_conns + probe_conns}, held connections "
         f"{hold_conns}")
 
@@ -1436,8 +1448,9 @@ async def ending_nacks(dut):
     for conn in table_conns:
         sent = model.data_packets[conn]
         log(f"conn {conn}: {sent} packets, two copies kept back")
-        if sent != 1:
-            bench.fail(f"conn {conn}: {sent} packets, expected the resend of the other push")
+        if sent != 2:
+            bench.fail(f"conn {conn}: {sent} packets, expected the resends of the other push "
+                       "and of the earlier push")
     for conn in probe_conns:
         if model.data_packets[conn] != 0 or bench.ctx[conn]["snd"]["probe_pending"]:
             bench.fail(f"conn {conn}: {model.data_packets[conn]} packets, probe_pending "

@@ -53,7 +53,7 @@ T1_W = 32
 LIST = Struct(("head", POOL_W), ("tail", POOL_W), ("valid", 1))
 
 NACK_ENDS = 4
-NACK_END = Struct(("valid", 1), ("conn", CONN_W), ("itt_idx", POOL_W))
+NACK_END = Struct(("valid", 1), ("conn", CONN_W), ("itt_idx", POOL_W), ("rsn", 24))
 
 CTL = Struct(("state", 2), ("ordered", 1), ("peer_conn", 16), ("gen", 8), ("reserved", 4))
 
