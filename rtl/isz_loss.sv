@@ -942,6 +942,12 @@ module isz_loss #(
                   limit_hit <= 1'b1;
                   more      <= 1'b1;
                 end
+
+                // A receipt walk that stops on its last step has no step left to scan, so it
+                // goes on in a re-queued walk. A copy of an ended push may lie behind.
+                if (!popped && cur_idx != work.snd.send_order.tail &&
+                    steps == 4'(MAX_STEPS - 1) && evt.note.receipt.valid)
+                  more <= 1'b1;
               end
             end
 

@@ -922,6 +922,29 @@ async def loss_receipt_count(dut):
 
 
 @cocotb.test()
+async def loss_receipt_walk_last_step(dut):
+    """A receipt walk that stops at a kept copy on its last step goes on in a re-queued walk, so
+    a copy of the ended push behind it is freed before the walks lift ended_hold."""
+    tb = LossHarness(dut, seed=21)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+    active(tb, 3, srtt=1000, ended_hold=1, receipt_walks=1)
+    descs = [dict(st=dict(conn=3, psn=psn), dyn=dict(send_t1=t1 + psn, attempt=0))
+             for psn in range(10)]
+    idxs = tb.send_list(3, descs, first=2)
+    tb.set_ctx(3, peer=dict(rcv_base=7, ack_base=7))
+    tb.follow_up(3, receipt=dict(valid=1, psn=9, attempt=0))
+    await tb.settle()
+    snd = tb.get_ctx(3)["snd"]
+    order = list_order(tb, snd["send_order"])
+    cocotb.log.info("freed %s, send order %s, receipt_walks %d, ended_hold %d", tb.desc_freed,
+                    order, snd["receipt_walks"], snd["ended_hold"])
+    assert sorted(tb.desc_freed) == sorted(idxs[:7] + [idxs[9]])
+    assert order == idxs[7:9]
+    assert (snd["receipt_walks"], snd["ended_hold"]) == (0, 0)
+
+
+@cocotb.test()
 async def loss_resync_needs_ack(dut):
     """A resync of the data window is freed only when the peer reports its PSN acknowledged,
     not by the retry receipt that the NACK before it left behind."""
