@@ -365,6 +365,7 @@ module isz_tx_build #(
   desc_t moved;
   logic  queued;
   logic  ending;
+  logic  receipted;
   logic  answered;
   logic  retx_kept;
   logic  probe_send;
@@ -386,7 +387,14 @@ module isz_tx_build #(
     end
   end
 
-  assign answered = build_desc.st.ptype == PT_PUSH && !build_desc.dyn.resync && (queued || ending);
+  // Keep back as well a copy that the latest retry receipt shows answered, as loss recovery would
+  // find it received. A receipt walk reads only the first eight entries of the retransmit list,
+  // so such a copy can be left on it.
+  assign receipted = ctx.peer_receipt.valid && ctx.peer_receipt.psn == build_desc.st.psn &&
+      ctx.peer_receipt.attempt >= build_desc.dyn.attempt;
+
+  assign answered = build_desc.st.ptype == PT_PUSH && !build_desc.dyn.resync &&
+      (queued || ending || receipted);
   assign retx_kept = plan.data_path == DATA_RETX && answered;
   assign probe_send = !build_desc.dyn.order_hold && build_desc.dyn.retx_count < params.retx_limit &&
       !answered;

@@ -97,8 +97,8 @@ module isz_tx_decide #(
   endfunction
 
   // Keep the segments the event may use, with the window arithmetic done early. Of the peer
-  // segment of view only the bases and the received bitmap are read, and the congestion
-  // segment is read at the grant.
+  // segment of view only the bases, the received bitmap and the retry receipt are read, and the
+  // congestion segment is read at the grant.
   // verilator lint_off UNUSEDSIGNAL
   function automatic event_ctx_t take_ctx(ctx_t view);
     // verilator lint_on UNUSEDSIGNAL
@@ -109,6 +109,8 @@ module isz_tx_decide #(
     taken.rcv           = view.rcv;
     taken.rwin          = view.rwin;
     taken.peer_ack_base = view.peer.ack_base;
+    taken.peer_receipt  = '{valid: view.peer.retry_valid, psn: view.peer.retry_psn,
+                            attempt: view.peer.retry_attempt};
     taken.data_used     = view.snd.next_psn - view.peer.ack_base;
     taken.request_used  = view.snd.next_req_psn - view.peer.req_base;
     taken.unreported    = view.snd.next_psn - view.peer.rcv_base;

@@ -88,6 +88,7 @@ package isz_tx_pkg;
     ctx_rcv_t   rcv;
     ctx_rwin_t  rwin;
     psn_t       peer_ack_base;
+    receipt_t   peer_receipt;
     psn_t       data_used;
     psn_t       request_used;
     psn_t       unreported;

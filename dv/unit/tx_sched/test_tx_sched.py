@@ -149,12 +149,16 @@ class Model:
 
     def answered(self, conn, idx):
         """A push copy whose push is at the head or tail of the RNR queue, or is named by an
-        ending NACK not yet decided (by ITT index and RSN), is kept back."""
+        ending NACK not yet decided (by ITT index and RSN), or answered by the latest retry
+        receipt, is kept back."""
         st, dyn = self.desc[idx]["st"], self.desc[idx]["dyn"]
         rnr = self.rnr_q[conn]
+        peer = self.ctx[conn]["peer"]
         queued = bool(rnr) and st["itt_idx"] in (rnr[0], rnr[-1])
+        receipted = (peer["retry_valid"] and peer["retry_psn"] == st["psn"] and
+                     peer["retry_attempt"] >= dyn["attempt"])
         return (st["ptype"] == PT_PUSH and not dyn["resync"] and
-                (queued or (conn, st["itt_idx"], st["rsn"]) in self.ending))
+                (queued or receipted or (conn, st["itt_idx"], st["rsn"]) in self.ending))
 
     def held(self, conn):
         """After an ending NACK nothing is resent until its receipt walks have run."""
@@ -1345,14 +1349,16 @@ async def answered_copies(dut):
 async def ending_nacks(dut):
     """A copy named by an ending NACK in the receive table goes back to the send order unsent,
     with the resend that found it lost taken off its count, and a probe of one sends nothing. A
-    copy of a push that reused the named ITT entry (another RSN) is resent. While ended_hold is
-    set, no copy is resent or probed, but the resync and new pushes still leave."""
+    copy of a push that reused the named ITT entry (another RSN) is resent. A copy that the
+    retry receipt in the context answers is kept back the same way. While ended_hold is set, no
+    copy is resent or probed, but the resync and new pushes still leave."""
     bench = Bench(dut, seed=317)
     await bench.start()
     await bench.wait_init()
     rng = bench.rng
     model = bench.model
     table_conns = [4, 15]
+    receipt_conns = [9, 27]
     probe_conns = [6, 21]
     hold_conns = [2, 33, 50]
 
@@ -1364,15 +1370,17 @@ async def ending_nacks(dut):
                              due=(bench.now - 1000) % T1_MOD)
         return bench.new_itt(record)
 
-    def copy_of(conn, itt_idx, retx, rsn=None):
+    def copy_of(conn, itt_idx, retx, rsn=None, psn=None, attempt=0):
         record = DESC.blank()
         if rsn is None:
             rsn = model.itt[itt_idx]["st"]["rsn"]
-        record["st"].update(conn=conn, ptype=PT_PUSH, psn=rng.randrange(PSN_MOD),
-                            rsn=rsn, handle=rng.randrange(1 << 48),
-                            length=rng.randrange(1, 4096), itt_idx=itt_idx)
+        if psn is None:
+            psn = rng.randrange(PSN_MOD)
+        record["st"].update(conn=conn, ptype=PT_PUSH, psn=psn, rsn=rsn,
+                            handle=rng.randrange(1 << 48), length=rng.randrange(1, 4096),
+                            itt_idx=itt_idx)
         record["dyn"].update(send_t1=(bench.now - 4000) % T1_MOD, retx_count=1 + int(retx),
-                             on_retx=int(retx))
+                             on_retx=int(retx), attempt=attempt, retry=int(attempt > 0))
         idx = bench.new_desc(record)
         model.desc[idx]["closed"] = PT_PUSH
         return idx
@@ -1409,6 +1417,19 @@ async def ending_nacks(dut):
         queue(conn, ctx, [], retx, [])
         ending.append((conn, named))
 
+    # Retransmit lists with a copy that the retry receipt answers, a later attempt of its PSN
+    # and a copy of another push
+    for conn in receipt_conns:
+        ctx = bench.active_ctx(conn)
+        named = entry(conn, ITT_SENT)
+        other = entry(conn, ITT_SENT)
+        psn = rng.randrange(PSN_MOD)
+        ctx["peer"].update(retry_valid=1, retry_psn=psn, retry_attempt=1)
+        retx = [copy_of(conn, named, True, psn=psn, attempt=1),
+                copy_of(conn, named, True, psn=psn, attempt=2), copy_of(conn, other, True)]
+        rng.shuffle(retx)
+        queue(conn, ctx, [], retx, [])
+
     # Probes of a send-order tail named in the table
     for conn in probe_conns:
         ctx = bench.active_ctx(conn)
@@ -1442,7 +1463,7 @@ async def ending_nacks(dut):
     log(f"ending NACKs named on connections {table_conns + probe_conns}, held connections "
         f"{hold_conns}")
 
-    for conn in table_conns + probe_conns + hold_conns:
+    for conn in table_conns + receipt_conns + probe_conns + hold_conns:
         bench.wake(conn, 0)
     await bench.settle()
     for conn in table_conns:
@@ -1451,6 +1472,12 @@ async def ending_nacks(dut):
         if sent != 2:
             bench.fail(f"conn {conn}: {sent} packets, expected the resends of the other push "
                        "and of the earlier push")
+    for conn in receipt_conns:
+        sent = model.data_packets[conn]
+        log(f"conn {conn}: {sent} packets, the answered copy kept back")
+        if sent != 2:
+            bench.fail(f"conn {conn}: {sent} packets, expected the resends of the later attempt "
+                       "and of the other push")
     for conn in probe_conns:
         if model.data_packets[conn] != 0 or bench.ctx[conn]["snd"]["probe_pending"]:
             bench.fail(f"conn {conn}: {model.data_packets[conn]} packets, probe_pending "
