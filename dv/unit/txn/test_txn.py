@@ -1107,6 +1107,9 @@ def check_walked(bench, conn, plan, state, status):
     assert not ctx["snd"]["retx_timer_armed"] and not ctx["rcv"]["ack_timer_armed"]
     assert not ctx["rcv"]["held"]["valid"] and not ctx["rcv"]["nack"]["valid"]
     assert not ctx["rcv"]["nack_cursor_valid"] and not ctx["rcv"]["ack_owed"]
+    assert ctx["snd"]["receipt_walks"] == 0 and not ctx["snd"]["ended_hold"], \
+        f"conn {conn}: receipt count {ctx['snd']['receipt_walks']} left"
+    assert not ctx["txn"]["rnr_tail_resync"]
 
 
 def start_teardown(bench, conn):
@@ -1164,6 +1167,9 @@ async def teardown_walk(dut):
         snd["send_order"] = build_descs(bench, conn, sends, start)
         snd["retx"] = build_descs(bench, conn, retx, start + 12)
         snd["retx_timer_armed"] = 1
+        # Receipts whose walks the teardown overtakes
+        snd["receipt_walks"], snd["ended_hold"] = 3, 1
+        bench.context(conn)["txn"]["rnr_tail_resync"] = 1
     for conn in targets:
         rcv = bench.context(conn)["rcv"]
         rcv["ack_owed"], rcv["ack_timer_armed"] = 1, 1
@@ -1276,9 +1282,10 @@ async def reclaim_timer(dut):
     assert rearm < deadline and bench.context(conn)["ctl"]["state"] == CONN_ACTIVE
     cocotb.log.info("fire before the deadline re-armed for the oldest entry")
 
-    # Past the timeout the next fire reclaims
+    # Past the timeout the next fire reclaims, with receipts still waiting for their walks
     entry["st"]["start_time"] = (bench.now() - timeout - 40) & MASK32
     bench.ttt.put(target, entry)
+    bench.context(conn)["snd"].update(receipt_walks=2, ended_hold=1)
     plan = walk_plan(bench, conn, ST_RECLAIMED)
     credits_before = bench.pull_credits
     bench.fire_q.append((conn, TK_RECLAIM))
