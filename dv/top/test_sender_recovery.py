@@ -2189,27 +2189,10 @@ async def test_cie_nacks_then_teardown(dut):
 
 # Known issues: these fail on the design as it stands
 KNOWN_ISSUES = {
-    "test_cie_nack_before_resend": "a CIE NACK taken 9 or 10 cycles before the timeout resend, "
-        "after the resend's transmit event asked for the connection, lets the push copy leave 9 "
-        "or 10 cycles after the NACK (2 of 49 leads)",
-    "test_cie_nack_middle_of_rnr_queue": "the resync of the CIE push waits behind the RNR retry "
-        "ahead of it and leaves about 1,250 cycles after the NACK (17 of 17 leads), and a copy of "
-        "the push leaves 9 to 82 cycles after the NACK (leads 9, 10, 13, 24, 35 and 41 on first "
-        "copies, 9, 13 and 35 on retries)",
-    "test_cie_nack_retx_limit": "with RETX_LIMIT 1, a CIE NACK taken 9 or 10 cycles before the "
-        "timeout resend lets the push copy leave 9 or 10 cycles after the NACK (2 of 5 leads)",
-    "test_cie_nack_retx_limit_7": "with RETX_LIMIT 7, a CIE NACK taken 9 or 10 cycles before the "
-        "timeout resend lets the push copy leave 9 or 10 cycles after the NACK (2 of 5 leads)",
-    "test_cie_nack_before_probe": "a CIE NACK taken 9 or 10 cycles before the probe of the newest "
-        "push lets the probe leave 9 or 10 cycles after the NACK (2 of 23 leads)",
-    "test_cie_nack_paced_resend": "on a connection paced at 3,040 ns, a CIE NACK taken 9 to 32 "
+    "test_cie_nack_paced_resend": "on a connection paced at 3,040 ns, a CIE NACK taken 9 to 28 "
         "cycles before the timeout resend leaves at its pacing time lets the push copy leave at "
-        "that time, 9 to 32 cycles after the NACK, and the resync waits one more interval "
-        "(8 of 16 leads)",
-    "test_cie_nacks_then_teardown": "after 32 CIE NACKs on four connections, 6 first copies keep "
-        "their descriptors: DESC_LEVEL reads 1002 with 16 resyncs in flight, expected 1008, still "
-        "4,270 cycles after the last resync, and 1014 with 8 in flight after the ACK of one "
-        "connection, expected 1016. The teardowns free them",
+        "that time, 9 to 28 cycles after the NACK, and the resync waits one more interval "
+        "(7 of 16 leads)",
 }
 
 
