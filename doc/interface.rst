@@ -964,11 +964,18 @@ the received bit. Such a descriptor is freed when the peer reports the PSN
 acknowledged, or when an RNR or CIE NACK or the retry receipt names its PSN
 with the same or a later attempt. A later attempt is sent only after this one was answered,
 so a receipt that has moved on to the next attempt still frees the earlier
-copy. A CIE NACK, or an RNR NACK of attempt 7, ends every copy of its push:
-none is resent, and their descriptors are freed. Every receipt frees the copy
-it names, however many receipts arrive before that copy is reached. The
-sender also keeps the latest receipt, from an ACK or a NACK, until the next
-one replaces it or the acknowledged base passes its PSN.
+copy. Every receipt frees the copy it names, however many receipts arrive
+before that copy is reached. The sender also keeps the latest receipt, from an
+ACK or a NACK, until the next one replaces it or the acknowledged base passes
+its PSN.
+
+A CIE NACK, or an RNR NACK of attempt 7, ends every copy of its push: none is
+resent after the block takes the NACK, and their descriptors are freed. Only
+a copy whose header was already built can still leave. Its header is offered
+on ``tx_tdata`` at most 8 cycles after the NACK was taken, or, when it goes
+through the release buffer of a paced connection, at its pacing time, which
+is at most 128 ns after the header was built. Cycles in which the stream
+stalls or carries another packet are not counted in either bound.
 
 ULP answers
 ~~~~~~~~~~~
@@ -1142,8 +1149,10 @@ NACK, or that has reached the retransmit limit is not probed.
 
 When the retransmit timeout has passed since the oldest packet in flight was
 sent, it is resent. The timeout is max(``rto_min_ns``, 2 × smoothed RTT), doubled on
-each consecutive expiry up to 64 times, and it returns to the base value on
-an ACK that reports a new packet received. Each resend carries a new T1, so an
+each consecutive expiry up to 64 times. It returns to the base value on an ACK
+that reports a new packet received, and on an RNR or CIE NACK that names a
+push waiting for its acknowledgement, because either shows that the peer
+answers. Each resend carries a new T1, so an
 ACK is matched to the copy whose T1 it echoes.
 An RNR retry is resent by the retransmit timeout like any packet until its
 descriptor is freed.

@@ -439,19 +439,24 @@ Transmit event (``isz_tx_sched``)
 
    A push copy whose ITT entry is the head or the tail of ``rnr_q`` is kept
    back, because the RNR or CIE NACK that queued the entry has answered the
-   latest attempt of the push. A copy is kept back as well while the
+   latest attempt of the push. So is a copy whose PSN the retry receipt in
+   PEER names with the same or a later attempt, which loss recovery would
+   find received. A copy is kept back as well while the
    receive intake holds an ending NACK (a CIE NACK, or an RNR NACK of
-   attempt 7) that names the copy's connection and ITT entry and that the
-   receive processor has not yet decided. The event may hold the lock
+   attempt 7) that names the copy's connection, ITT entry and RSN and that
+   the receive processor has not yet decided. The event may hold the lock
    ahead of that NACK, so its context cannot show it. The build stage
-   compares the copy's ``itt_idx`` with both ends of the queue and with the
-   four entries of the intake's table (``nack_ends``), so it needs no pool
-   read. A kept-back head of the retransmit list moves to the send-order
-   list as a resend would, with a new T1 and the same timer arm, but its
-   header is not built and no counter counts it. The event is re-queued, so
-   the next event takes the next entry, and the walk of the NACK frees the
-   descriptor. A copy kept back for a NACK that turns out stale waits for
-   its next timeout. A resync and a pull request are never kept back.
+   compares the copy's ``itt_idx`` with both ends of the queue, and its
+   ``itt_idx`` and RSN with the four entries of the intake's table
+   (``nack_ends``), so it needs no pool read. A kept-back head of the
+   retransmit list moves to the send-order list as a resend would, with a
+   new T1 and the same timer arm, but its header is not built and no
+   counter counts it. Its retransmit count is taken back by one, because
+   loss recovery counted the resend when it found the copy lost. The event
+   is re-queued, so the next event takes the next entry, and the walk of
+   the NACK frees the descriptor. A copy kept back for a NACK that turns
+   out stale waits for its next timeout. A resync and a pull request are
+   never kept back.
 
    Once the receive processor has applied an ending NACK, ``ended_hold`` in
    SND stops every resend and probe of the connection until no retry
@@ -460,8 +465,10 @@ Transmit event (``isz_tx_sched``)
    copy of it is left to resend when the hold ends. In the meantime a data
    event takes the other paths, so the resync and new pushes still leave.
    The walk that lifts the hold wakes the data class. The walk that carries
-   the receipt reads only the first eight entries of the retransmit list,
-   so a copy further down that list is still resent once the hold ends.
+   the receipt reads only the first eight entries of the retransmit list.
+   A copy further down is kept back by the receipt compare when it reaches
+   the head, unless a newer receipt has replaced the NACK's by then, in
+   which case it is resent.
 
    A data event with something to send waits in the calendar while the
    connection's pacing time is more than 128 ns ahead, whether or not its
@@ -537,8 +544,9 @@ Transmit event (``isz_tx_sched``)
 
    The transmit port's view is the whole context (``isz_pkg::ctx_t``),
    because the decision reads every segment: the set-up window in
-   CC, the peer's bases and received bitmap in PEER for the windows, and
-   RCV and RWIN for ACKs and NACKs. At the grant ``isz_tx_decide`` keeps
+   CC, the peer's bases and received bitmap in PEER for the windows and
+   its retry receipt for the keep-back, and RCV and RWIN for ACKs and
+   NACKs. At the grant ``isz_tx_decide`` keeps
    the fields an event uses, with the window sums already worked out, in
    the plan-stage register and in a 4-entry RAM that the build stage reads
    one event ahead. The release carries SND, TXN and RCV.
@@ -588,13 +596,18 @@ Received header (``isz_rx_proc``)
    ``receipt_walks`` in SND, and the last walk that carries it takes one
    off. NACKs act on the ITT entry whose index, RSN and attempt they echo.
    An RNR NACK that is retried appends the entry to ``rnr_q``. A CIE NACK
-   writes its status and code into the entry, sets ``ITT_RESYNC_WAIT`` and
-   puts the entry at the head of ``rnr_q`` for its resync. The queue is
-   served from its head, so behind a retry the resync would wait for that
-   retry's due time. An RNR NACK of attempt 7 is handled like a CIE NACK,
-   with status ``ST_RETRY_EXHAUSTED``. Either NACK leaves its attempt as the
-   retry receipt, which frees every copy of the push, sets ``ended_hold``,
-   and its follow-up reports the completion. Every ACK keeps its ``t1``,
+   writes its status and code into the entry and sets ``ITT_RESYNC_WAIT``.
+   It appends the entry to ``rnr_q`` for its resync while the tail of the
+   queue is a resync (``rnr_tail_resync`` in TXN), and puts it at the head
+   while a retry waits at the tail. The queue is served from its head, so
+   behind a retry the resync would wait for that retry's due time. Resyncs
+   therefore leave in NACK order, except that two ending NACKs taken while
+   a retry waits on the queue have their resyncs sent newest first. An RNR
+   NACK of attempt 7 is handled like a CIE NACK, with status
+   ``ST_RETRY_EXHAUSTED``. Either NACK leaves its attempt as the retry
+   receipt, which frees every copy of the push, sets ``ended_hold``, and its
+   follow-up reports the completion. Every matching RNR or CIE NACK clears
+   ``rto_backoff``. Every ACK keeps its ``t1``,
    ``rx_time`` and ``residence`` in the CC segment and sets ``has_sample``, and an RNR
    NACK that is retried sends its rate event from that sample, or none
    before the first ACK.
@@ -642,8 +655,10 @@ ACK follow-up (``isz_loss``)
    linking its predecessor past it. Pull data stays on the list until it
    is resent, because its TTT entry is freed by the send-order walk.
 
-   A walk that carries a receipt and ends without re-queuing itself takes
-   one off ``receipt_walks``. When the count reaches zero it clears
+   A walk that carries a receipt and stops at a kept descriptor on its
+   eighth step re-queues itself, because it has no step left to scan behind
+   that descriptor. A walk that carries a receipt and ends without
+   re-queuing itself takes one off ``receipt_walks``. When the count reaches zero it clears
    ``ended_hold`` and wakes the data class. The count is never taken below
    zero, because a walk queued before a teardown can end after the next
    set-up.
