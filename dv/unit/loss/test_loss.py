@@ -894,7 +894,8 @@ async def loss_receipts_behind_retry(dut):
 async def loss_receipt_count(dut):
     """Each walk that carries a receipt takes one off receipt_walks as it ends, and the walk that
     takes the last one off lifts ended_hold and wakes the data class. A walk without a receipt,
-    and a receipt walk that finds the count at zero, leave it alone."""
+    a receipt walk that finds the count at zero, and one on a connection no longer ACTIVE leave
+    it alone."""
     tb = LossHarness(dut, seed=12)
     await tb.start()
     t1 = tb.now() & 0xFFFFFFFF
@@ -919,6 +920,17 @@ async def loss_receipt_count(dut):
         assert (snd["receipt_walks"], snd["ended_hold"]) == (walks, hold)
         assert tb.desc_freed == freed
         assert woken == wake
+
+    # A receipt walk on a connection that has left ACTIVE writes nothing, and the teardown or
+    # reclaim that is under way clears the count
+    tb.set_ctx(1, ctl=dict(state=E["CONN_RECLAIMING"]), snd=dict(receipt_walks=1, ended_hold=1))
+    tb.follow_up(1, receipt=dict(valid=1, psn=4, attempt=0))
+    await tb.settle()
+    snd = tb.get_ctx(1)["snd"]
+    cocotb.log.info("receipt walk while RECLAIMING: receipt_walks %d, ended_hold %d, freed %s",
+                    snd["receipt_walks"], snd["ended_hold"], tb.desc_freed)
+    assert (snd["receipt_walks"], snd["ended_hold"]) == (1, 1)
+    assert tb.desc_freed == [idxs[0]]
 
 
 @cocotb.test()
