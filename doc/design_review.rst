@@ -421,3 +421,121 @@ sit in register-file macros. The changed plan was reviewed in the same way.
        generation equals the context's, which set-up and teardown bump.
      - dv/top/test_lossy.py ``test_teardown_armed`` (teardown just after an
        ACK, then set-up and traffic on the same connection)
+
+Review of the calendar lift and the ending-NACK hold
+----------------------------------------------------
+
+The scheduler's calendar was changed so that a set-up lifts its connection
+out of the calendar, and the receive and transmit paths were changed so that
+a CIE NACK, or an RNR NACK of attempt 7, holds back every copy of its push
+from the moment it is taken. Both changes were reviewed in the same way
+before they landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A connection is set up three times within one calendar horizon, and
+       each set-up finds it waiting in a slot, so both of its calendar
+       copies are stale when it is paced again.
+     - Medium
+     - None. The insert marks the connection pending, and it leaves with
+       whichever stale copy is drained first, so its next paced packet can
+       leave up to one horizon late. A third copy would only move the
+       limit. Listed in the README's known issues.
+     - dv/unit/tx_sched ``both_copies_stale`` (handed 4,692 ns after its
+       pacing time) and the scheduler's ``setup_lift`` case. The top-level
+       ``test_pacing_setup_twice_in_horizon`` does not reach it, because its
+       third incarnation is never paced
+   * - 2
+     - A slot moves to the due list 128 ns before it starts, and a busy due
+       list drains one node a cycle behind inserts, so a connection could
+       be handed more than 128 ns ahead of its pacing time and wait in the
+       calendar again, or be handed late.
+     - Medium
+     - None needed. A slot is moved exactly 128 ns ahead, so no connection
+       is handed further ahead than the rule that sends it back to the
+       calendar, and the release buffer holds each header to its time.
+     - dv/unit/tx_sched ``crowded_drain`` (160 connections due in two slots
+       with inserts in every other cycle, handed 119 ns before to 248 ns
+       after their pacing time) and ``random_setups``. At the top level
+       ``test_pacing`` finds no packet early
+   * - 3
+     - A set-up reaches the calendar in the cycle that an insert or a drain
+       of the same connection holds the place RAM, and the one-cycle set-up
+       notice is lost.
+     - Low
+     - The notice waits in a register and takes the place RAM ahead of
+       every other operation in the next cycle.
+     - dv/unit/tx_sched ``setup_meets_insert`` and ``setup_meets_drain``
+   * - 4
+     - An insert decided before a teardown still waits in the data
+       membership's output queue when the new set-up lifts the connection,
+       is placed after the lift and keeps the old pacing time.
+     - Medium
+     - Every insert carries the generation it was decided under, and the
+       calendar hands back at once an insert older than the last set-up.
+       The first insert of the new incarnation can be handed back once more,
+       which costs one decision.
+     - dv/unit/tx_sched ``insert_behind_setup`` and ``random_setups``. No
+       top-level case reaches it
+   * - 5
+     - The table of ending NACKs is read only when a header is built, so a
+       paced resend built before the NACK waits in the release buffer and
+       leaves at its pacing time, long after the NACK.
+     - Medium
+     - None in the RTL, because the release buffer holds no context. The
+       specification (Acknowledgements) states that a header already built
+       can still leave, and for a paced copy at its pacing time.
+     - dv/top/test_sender_recovery.py ``test_cie_nack_paced_resend``, a
+       known issue, because it allows 8 cycles
+   * - 6
+     - A table entry outlives its push, whose ITT entry is taken by a new
+       push, and keeps back a copy of the new push.
+     - Medium
+     - The table keeps the RSN of the ended push and the build stage
+       compares it. A NACK of an older attempt of the same push can still
+       keep a copy back until the next timeout.
+     - dv/top/test_sender_recovery.py ``test_cie_nack_stale`` and the
+       dv/unit/tx_sched ending-NACK cases
+   * - 7
+     - The receipt count of a connection is raised by a NACK whose walk is
+       dropped or outlives the connection, so its resends stay held and the
+       descriptors of its ended pushes are never freed.
+     - High
+     - The last walk of a chain lowers the count, a walk on a connection
+       that is no longer ACTIVE leaves it alone, and teardown and reclaim
+       clear it. A walk queued before a teardown and loaded after the next
+       set-up still takes one off the new connection's count, which is
+       listed in the README.
+     - dv/unit/loss ``loss_receipt_count`` and
+       ``loss_receipt_walk_last_step``, the dv/unit/txn teardown and
+       reclaim cases, and dv/top/test_sender_recovery.py
+       ``test_cie_nacks_then_teardown`` (descriptor level after 32 CIE NACKs)
+   * - 8
+     - A receipt walk that stops at a kept copy lifts the hold without
+       scanning the rest, so a tail-loss probe or a later timeout resends a
+       copy of the ended push.
+     - High
+     - A walk that stops at a kept copy queues itself again, and the build
+       stage also keeps back a copy that the latest retry receipt answers.
+       A copy past the first eight entries of the retransmit list is still
+       resent once a newer receipt has replaced the NACK's, which is listed
+       in the README.
+     - dv/unit/loss ``loss_receipt_walk_last_step`` and
+       dv/top/test_sender_recovery.py ``test_cie_nack_before_probe``
+   * - 9
+     - A copy kept back is counted as a resend, so a push that a CIE NACK
+       ends near the retransmit limit reports the limit instead of CIE.
+     - High
+     - A keep-back takes the resend count back by one, and a matching RNR
+       or CIE NACK resets the backoff of the retransmit timeout.
+     - dv/top/test_sender_recovery.py ``test_cie_nack_retx_limit`` and
+       ``test_cie_nack_retx_limit_7``, dv/unit/tx_sched ``ending_nacks``
+       and dv/unit/rx_proc ``rx_resync_order``
