@@ -532,7 +532,7 @@ before they landed.
        dv/top/test_sender_recovery.py ``test_cie_nack_before_probe``
    * - 9
      - A copy kept back is counted as a resend, so a push that a CIE NACK
-       ends near the retransmit limit reports the limit instead of CIE.
+       ends near the retransmit limit can reach that limit early.
      - High
      - A keep-back takes the resend count back by one, and a matching RNR
        or CIE NACK resets the backoff of the retransmit timeout.
