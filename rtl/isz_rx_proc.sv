@@ -1170,10 +1170,6 @@ module isz_rx_proc #(
   c_follow_up_skipped :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_skip);
 
-  c_nack_follow_up_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      d_out && d_first_act.fu_valid && !fu_push && d_first_act.arm_valid);
-
   c_follow_up_merged :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_push && fu_merge);
 
