@@ -40,6 +40,7 @@ module isz_tx_calendar #(
   localparam t1_t SPLICE_LEAD = t1_t'(SPLICE_LEAD_NS);
 
   typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [SLOT_W:0] position_t;
   typedef logic [ADDR_W:0] node_addr_t;
 
   // Every connection owns two nodes, so a copy passed over by a lift can stay in its slot while
@@ -56,13 +57,15 @@ module isz_tx_calendar #(
   } slot_entry_t;
 
   // Copies of a connection in the calendar. A used copy that is not live is stale and is dropped
-  // when it is drained. Pending means that both copies are stale and the connection leaves with
-  // whichever is drained first. The generation is that of the last set-up or insert.
+  // when it is drained. Pending means that both copies are stale, one of them already in the due
+  // list, and the connection leaves with whichever is drained first. The position of a used copy
+  // is its slot with one lap bit above it. The generation is that of the last set-up or insert.
   typedef struct packed {
-    gen_t       gen;
-    logic       pending;
-    logic [1:0] used;
-    logic [1:0] live;
+    gen_t            gen;
+    logic            pending;
+    logic      [1:0] used;
+    logic      [1:0] live;
+    position_t [1:0] position;
   } place_t;
 
   function automatic node_addr_t node_addr(node_t node);
@@ -91,13 +94,16 @@ module isz_tx_calendar #(
 
   cursor_state_e cursor_state;
   slot_t         cursor_slot;
+  position_t     cursor_position;
   t1_t           cursor_start;
   t1_t           splice_time;
   logic          splice_due;
+  logic          s0_splice;
   t1_t           now_low;
 
-  assign now_low    = now[T1_W-1:0];
-  assign splice_due = cursor_state == CURSOR_RUN && t1_before_eq(splice_time, now_low);
+  assign now_low         = now[T1_W-1:0];
+  assign splice_due      = cursor_state == CURSOR_RUN && t1_before_eq(splice_time, now_low);
+  assign cursor_position = cursor_start[SHIFT+:SLOT_W+1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,7 +125,7 @@ module isz_tx_calendar #(
           cursor_state <= CURSOR_RUN;
         end
         default: begin
-          if (splice_due) begin
+          if (s0_splice) begin
             cursor_slot  <= cursor_slot + 1'b1;
             cursor_start <= cursor_start + SLOT_STEP;
             splice_time  <= splice_time + SLOT_STEP;
@@ -130,7 +136,7 @@ module isz_tx_calendar #(
   end
 
   // Tick every half horizon for the far list
-  assign far_tick = splice_due && cursor_slot[SLOT_W-2:0] == '0;
+  assign far_tick = s0_splice && cursor_slot[SLOT_W-2:0] == '0;
 
   // Hold a set-up for one cycle, then lift ahead of every other place operation
   logic  lift_held;
@@ -158,40 +164,71 @@ module isz_tx_calendar #(
   node_t due_link_waddr;
   node_t due_link_wdata;
 
+  // Take-back of a stale copy from its slot chain, and the insert that waits for it
+  typedef enum logic [1:0] {
+    TAKE_IDLE   = 2'd0,
+    TAKE_SETTLE = 2'd1,
+    TAKE_READ   = 2'd2,
+    TAKE_UNLINK = 2'd3
+  } take_state_e;
+
+  take_state_e take_state;
+  logic        take_busy;
+  node_t       take_node;
+  slot_t       take_slot;
+  logic        retry_valid;
+  conn_t       retry_conn;
+  t1_t         retry_due;
+  gen_t        retry_gen;
+
+  assign take_busy = take_state != TAKE_IDLE;
+
   // Pick one slot operation and one place operation a cycle. An insert goes ahead of the drain,
-  // because a held insert stops every finish of the data class behind it.
-  logic  s0_splice;
+  // because a held insert stops every finish of the data class behind it. A take-back holds
+  // every operation but a lift until its unlink is written, and its insert then goes first.
   logic  s0_insert;
+  logic  s0_retry;
+  logic  s0_place_insert;
   logic  s0_lift;
   logic  s0_drain;
   slot_t s0_slot;
   conn_t s0_conn;
   gen_t  s0_gen;
+  t1_t   s0_due;
 
-  assign s0_splice    = splice_due;
-  assign s0_lift      = lift_held;
-  assign insert_ready = cursor_state == CURSOR_RUN && !splice_due && !lift_held;
-  assign s0_insert    = insert_valid && insert_ready;
-  assign s0_drain     = due_valid && !lift_held && !s0_insert;
+  assign s0_splice       = splice_due && !take_busy;
+  assign s0_lift         = lift_held;
+  assign s0_retry        = retry_valid && !splice_due && !lift_held;
+  assign insert_ready    = cursor_state == CURSOR_RUN && !splice_due && !lift_held && !take_busy &&
+                           !retry_valid;
+  assign s0_insert       = insert_valid && insert_ready;
+  assign s0_place_insert = s0_insert || s0_retry;
+  assign s0_drain        = due_valid && !lift_held && !s0_place_insert && !take_busy;
 
   always_comb begin
-    s0_conn = insert_conn;
+    s0_conn = retry_valid ? retry_conn : insert_conn;
     if (s0_lift) s0_conn = lift_held_conn;
     else if (s0_drain) s0_conn = due_head.conn;
   end
 
-  assign s0_gen = s0_lift ? lift_held_gen : insert_gen;
+  always_comb begin
+    s0_gen = retry_valid ? retry_gen : insert_gen;
+    if (s0_lift) s0_gen = lift_held_gen;
+  end
+
+  assign s0_due = retry_valid ? retry_due : insert_due;
 
   // Pick the slot of an insert, clamped to the horizon
-  t1_t   ahead;
+  t1_t       ahead;
   // The slot is taken from the middle bits of rounded
   // verilator lint_off UNUSEDSIGNAL
-  t1_t   rounded;
+  t1_t       rounded;
   // verilator lint_on UNUSEDSIGNAL
-  slot_t insert_slot;
+  slot_t     insert_slot;
+  position_t insert_position;
 
-  assign ahead   = insert_due - cursor_start;
-  assign rounded = insert_due + SLOT_STEP - 1'b1;
+  assign ahead   = s0_due - cursor_start;
+  assign rounded = s0_due + SLOT_STEP - 1'b1;
 
   always_comb begin
     if (ahead[T1_W-1] || ahead == '0) insert_slot = cursor_slot;
@@ -199,37 +236,44 @@ module isz_tx_calendar #(
     else insert_slot = rounded[SHIFT+:SLOT_W];
   end
 
-  assign s0_slot = s0_splice ? cursor_slot : insert_slot;
+  assign insert_position = cursor_position + position_t'(slot_t'(insert_slot - cursor_slot));
+  assign s0_slot         = s0_splice ? cursor_slot : insert_slot;
 
   // Hold the operations for the RAM reads
-  logic  s1_splice;
-  logic  s1_insert;
-  logic  s1_lift;
-  logic  s1_drain;
-  slot_t s1_slot;
-  conn_t s1_conn;
-  gen_t  s1_gen;
-  logic  s1_copy;
+  logic      s1_splice;
+  logic      s1_insert;
+  logic      s1_lift;
+  logic      s1_drain;
+  slot_t     s1_slot;
+  position_t s1_position;
+  conn_t     s1_conn;
+  gen_t      s1_gen;
+  t1_t       s1_due;
+  logic      s1_copy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_splice <= 1'b0;
-      s1_insert <= 1'b0;
-      s1_lift   <= 1'b0;
-      s1_drain  <= 1'b0;
-      s1_slot   <= '0;
-      s1_conn   <= '0;
-      s1_gen    <= '0;
-      s1_copy   <= 1'b0;
+      s1_splice   <= 1'b0;
+      s1_insert   <= 1'b0;
+      s1_lift     <= 1'b0;
+      s1_drain    <= 1'b0;
+      s1_slot     <= '0;
+      s1_position <= '0;
+      s1_conn     <= '0;
+      s1_gen      <= '0;
+      s1_due      <= '0;
+      s1_copy     <= 1'b0;
     end else begin
-      s1_splice <= s0_splice;
-      s1_insert <= s0_insert;
-      s1_lift   <= s0_lift;
-      s1_drain  <= s0_drain;
-      s1_slot   <= s0_slot;
-      s1_conn   <= s0_conn;
-      s1_gen    <= s0_gen;
-      s1_copy   <= due_head.copy;
+      s1_splice   <= s0_splice;
+      s1_insert   <= s0_place_insert;
+      s1_lift     <= s0_lift;
+      s1_drain    <= s0_drain;
+      s1_slot     <= s0_slot;
+      s1_position <= insert_position;
+      s1_conn     <= s0_conn;
+      s1_gen      <= s0_gen;
+      s1_due      <= s0_due;
+      s1_copy     <= due_head.copy;
     end
   end
 
@@ -241,6 +285,9 @@ module isz_tx_calendar #(
   slot_entry_t s1_entry;
   slot_entry_t s1_entry_next;
   logic        s1_write;
+  logic        take_read;
+  logic        unlink_slot_write;
+  slot_entry_t unlink_entry;
 
   isz_ram_1r1w #(
       .DEPTH         (SLOTS),
@@ -248,17 +295,24 @@ module isz_tx_calendar #(
       .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_slots (
       .clk  (clk),
-      .re   (s0_splice || s0_insert),
-      .raddr(s0_slot),
+      .re   (s0_splice || s0_place_insert || take_read),
+      .raddr(take_read ? take_slot : s0_slot),
       .rdata(ram_rdata),
       .we   (ram_we),
       .waddr(ram_waddr),
       .wdata(ram_wdata)
   );
 
-  assign ram_we    = !cal_init_done || s1_write;
-  assign ram_waddr = cal_init_done ? s1_slot : sweep_addr[SLOT_W-1:0];
-  assign ram_wdata = cal_init_done ? s1_entry_next : '0;
+  always_comb begin
+    ram_we    = 1'b1;
+    ram_waddr = sweep_addr[SLOT_W-1:0];
+    ram_wdata = '0;
+    if (cal_init_done) begin
+      ram_we    = s1_write || unlink_slot_write;
+      ram_waddr = unlink_slot_write ? take_slot : s1_slot;
+      ram_wdata = unlink_slot_write ? unlink_entry : s1_entry_next;
+    end
+  end
 
   // Forward the slot write of the previous operation
   logic        forward_valid;
@@ -291,7 +345,7 @@ module isz_tx_calendar #(
       .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_places (
       .clk  (clk),
-      .re   (s0_lift || s0_drain || s0_insert),
+      .re   (s0_lift || s0_drain || s0_place_insert),
       .raddr(s0_conn[ADDR_W-1:0]),
       .rdata(place_rdata),
       .we   (!cal_init_done || s1_place_write),
@@ -330,6 +384,23 @@ module isz_tx_calendar #(
   assign s1_place_copy = s1_insert && s1_current && s1_copy_free;
   assign s1_node       = '{copy: s1_place.used[0], conn: s1_conn};
 
+  // Find which stale copies still wait in a slot chain. A copy in the slot that is spliced in
+  // this cycle is counted as in the due list already.
+  position_t [1:0] s1_distance;
+  logic      [1:0] s1_chained;
+  logic            s1_later;
+  logic            s1_take;
+
+  always_comb begin
+    for (int copy = 0; copy < 2; copy++) begin
+      s1_distance[copy] = s1_place.position[copy] - cursor_position;
+      s1_chained[copy]  = !s1_distance[copy][SLOT_W] && !(s0_splice && s1_distance[copy] == '0);
+    end
+  end
+
+  assign s1_later = s1_distance[1] > s1_distance[0];
+  assign s1_take  = s1_insert && s1_current && !s1_copy_free && s1_chained == 2'b11 && !take_busy;
+
   // Update the places, and hand the connection of a live copy or a lift to the ready list
   logic s1_hand;
 
@@ -355,14 +426,22 @@ module isz_tx_calendar #(
       s1_hand           = 1'b1;
       s1_place_write    = 1'b1;
       s1_place_next.gen = s1_gen;
+    end else if (s1_insert && s1_copy_free) begin
+      s1_place_write                       = 1'b1;
+      s1_place_next.used[s1_node.copy]     = 1'b1;
+      s1_place_next.live[s1_node.copy]     = 1'b1;
+      s1_place_next.position[s1_node.copy] = s1_position;
+    end else if (s1_insert && s1_chained != 2'b11) begin
+      // A stale copy in the due list is drained before the slot of this insert is spliced
+      s1_place_write        = 1'b1;
+      s1_place_next.pending = 1'b1;
+    end else if (s1_take) begin
+      // Free the later stale copy now, because the insert waits until it is unlinked
+      s1_place_write               = 1'b1;
+      s1_place_next.used[s1_later] = 1'b0;
     end else if (s1_insert) begin
-      s1_place_write = 1'b1;
-      if (s1_copy_free) begin
-        s1_place_next.used[s1_node.copy] = 1'b1;
-        s1_place_next.live[s1_node.copy] = 1'b1;
-      end else begin
-        s1_place_next.pending = 1'b1;
-      end
+      // Hand back an insert that meets a take-back already under way
+      s1_hand = 1'b1;
     end
   end
 
@@ -393,6 +472,107 @@ module isz_tx_calendar #(
     end
   end
 
+  // Keep the previous node of every node in a slot chain. That of a head is left stale, because
+  // the slot entry names the head.
+  logic  prev_write;
+  node_t prev_waddr;
+  node_t prev_wdata;
+  node_t prev_rdata;
+  logic  unlink_link_write;
+  logic  unlink_prev_write;
+  node_t take_next;
+
+  always_comb begin
+    prev_write = s1_place_copy && s1_entry.valid;
+    prev_waddr = s1_entry.head;
+    prev_wdata = s1_node;
+    if (unlink_prev_write) begin
+      prev_write = 1'b1;
+      prev_waddr = take_next;
+      prev_wdata = prev_rdata;
+    end
+  end
+
+  isz_ram_1r1w #(
+      .DEPTH         (2 * CONNS),
+      .WIDTH         ($bits(node_t)),
+      .MACRO_MIN_BITS(MACRO_MIN_BITS)
+  ) u_prevs (
+      .clk  (clk),
+      .re   (take_read),
+      .raddr(node_addr(take_node)),
+      .rdata(prev_rdata),
+      .we   (prev_write),
+      .waddr(node_addr(prev_waddr)),
+      .wdata(prev_wdata)
+  );
+
+  // Take back a stale copy from its slot chain. Wait one cycle first, so that the operation
+  // picked beside its insert has written the RAMs before they are read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_state  <= TAKE_IDLE;
+      take_node   <= '0;
+      take_slot   <= '0;
+      retry_valid <= 1'b0;
+      retry_conn  <= '0;
+      retry_due   <= '0;
+      retry_gen   <= '0;
+    end else begin
+      case (take_state)
+        TAKE_IDLE: begin
+          if (s1_take) begin
+            take_state  <= TAKE_SETTLE;
+            take_node   <= '{copy: s1_later, conn: s1_conn};
+            take_slot   <= s1_place.position[s1_later][SLOT_W-1:0];
+            retry_conn  <= s1_conn;
+            retry_due   <= s1_due;
+            retry_gen   <= s1_gen;
+          end
+        end
+        TAKE_SETTLE: take_state <= TAKE_READ;
+        TAKE_READ:   take_state <= TAKE_UNLINK;
+        default: begin
+          take_state  <= TAKE_IDLE;
+          retry_valid <= 1'b1;
+        end
+      endcase
+      if (s0_retry) retry_valid <= 1'b0;
+    end
+  end
+
+  assign take_read = take_state == TAKE_READ;
+
+  // Unlink the copy from its slot chain
+  logic take_head;
+  logic take_tail;
+
+  assign take_next = due_link_rdata;
+  assign take_head = ram_rdata.head == take_node;
+  assign take_tail = ram_rdata.tail == take_node;
+
+  always_comb begin
+    unlink_slot_write = 1'b0;
+    unlink_link_write = 1'b0;
+    unlink_prev_write = 1'b0;
+    unlink_entry      = ram_rdata;
+    if (take_state == TAKE_UNLINK) begin
+      if (take_head && take_tail) begin
+        unlink_slot_write  = 1'b1;
+        unlink_entry.valid = 1'b0;
+      end else if (take_head) begin
+        unlink_slot_write = 1'b1;
+        unlink_entry.head = take_next;
+      end else if (take_tail) begin
+        unlink_slot_write = 1'b1;
+        unlink_entry.tail = prev_rdata;
+      end else begin
+        unlink_link_write = 1'b1;
+        unlink_prev_write = 1'b1;
+      end
+    end
+  end
+
   isz_tx_list #(
       .T(node_t)
   ) u_due (
@@ -411,18 +591,33 @@ module isz_tx_calendar #(
   );
 
   // Link RAM of the slot chains and the due list
+  node_addr_t link_waddr;
+  node_t      link_wdata;
+
+  always_comb begin
+    link_waddr = node_addr(s1_node);
+    link_wdata = s1_entry.head;
+    if (due_link_we) begin
+      link_waddr = node_addr(due_link_waddr);
+      link_wdata = due_link_wdata;
+    end else if (unlink_link_write) begin
+      link_waddr = node_addr(prev_rdata);
+      link_wdata = take_next;
+    end
+  end
+
   isz_ram_1r1w #(
       .DEPTH         (2 * CONNS),
       .WIDTH         ($bits(node_t)),
       .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_links (
       .clk  (clk),
-      .re   (s0_drain),
-      .raddr(node_addr(due_head)),
+      .re   (s0_drain || take_read),
+      .raddr(take_read ? node_addr(take_node) : node_addr(due_head)),
       .rdata(due_link_rdata),
-      .we   (due_link_we || link_write),
-      .waddr(due_link_we ? node_addr(due_link_waddr) : node_addr(s1_node)),
-      .wdata(due_link_we ? due_link_wdata : s1_entry.head)
+      .we   (due_link_we || link_write || unlink_link_write),
+      .waddr(link_waddr),
+      .wdata(link_wdata)
   );
 
 `ifndef SYNTHESIS
@@ -469,12 +664,29 @@ module isz_tx_calendar #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s1_insert |-> s1_place.live == '0 && !s1_place.pending);
 
+  a_take_back_in_chain :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      take_state == TAKE_UNLINK |-> ram_rdata.valid && (take_head || prev_rdata != take_node) &&
+      (take_tail || take_next != take_node));
+
+  a_take_back_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      take_read || take_state == TAKE_UNLINK |-> !s1_splice && !s1_insert && !s1_drain);
+
+  a_pending_behind_due_list :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s1_place_write && s1_place_next.pending && !s1_place.pending |-> s1_chained != 2'b11);
+
+  a_one_unlink_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      unlink_link_write |-> !due_link_we && !link_write);
+
   a_lift_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lift_valid |-> cal_init_done);
 
   a_splice_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      splice_due |=> cursor_slot == $past(
+      s0_splice |=> cursor_slot == $past(
       cursor_slot
   ) + 1'b1);
 

@@ -22,7 +22,9 @@ SLOT_NS = 32
 PACE_LEAD_NS = 128
 FAR_NS = 1024 * SLOT_NS * 3 // 4
 LIFT_CYCLES = 3
+TAKE_BACK_CYCLES = 6
 STALE_NS = 4000
+PIPE_NS = 16
 
 
 def log(message):
@@ -36,7 +38,10 @@ class Bench:
     the same. A hand of a connection that waits for its own pacing time must come no earlier
     than 128 ns before that time, or the scheduler would find it held and insert it again. Every
     set-up moves the connection's generation on by two, as a teardown and a set-up do, and an
-    insert of another generation than the calendar's last is handed back at once.
+    insert of another generation than the calendar's last is handed back at once. An insert that
+    finds both copies stale in their slots takes the later one back. Where one of them may
+    already be in the due list, or another take-back may be under way, the bench lets the
+    connection leave early.
     """
 
     def __init__(self, dut, seed):
@@ -57,6 +62,8 @@ class Bench:
         self.gens = {}
         self.cal_gens = {}
         self.handed_back = 0
+        self.taken_back = 0
+        self.last_take_back = -100
 
     def fail(self, message):
         cocotb.log.error(message)
@@ -95,10 +102,23 @@ class Bench:
         self.lifts.append((conn, self.gens[conn]))
 
     def stale_copies(self, conn):
-        """Count the stale copies of a connection that may still wait in their slots."""
+        """List the stale copies of a connection that may still wait in their slots."""
         copies = [at for at in self.stale.get(conn, []) if at + STALE_NS > self.now]
         self.stale[conn] = copies
-        return len(copies)
+        return copies
+
+    def both_stale(self, conn):
+        """Say how an insert that finds both copies stale is placed: taken back or pending."""
+        copies = self.stale_copies(conn)
+        if len(copies) < 2:
+            return None
+        chained = all(at - SLOT_NS - PACE_LEAD_NS - PIPE_NS > self.now for at in copies)
+        if chained and self.cycle - self.last_take_back > TAKE_BACK_CYCLES:
+            copies.remove(max(copies))
+            self.last_take_back = self.cycle
+            self.taken_back += 1
+            return "taken back"
+        return "pending" if not chained else "beside a take-back"
 
     async def step(self, drive_insert=True):
         """Drive one cycle from its falling edge and check what the calendar handed back."""
@@ -139,8 +159,11 @@ class Bench:
             self.taken_at[conn] = self.cycle
             if conn in self.waiting:
                 self.fail(f"cycle {self.cycle}: bench inserted connection {conn} while it waits")
-            pending = self.stale_copies(conn) >= 2
-            self.waiting[conn] = {"due": due, "at": self.now, "lifted": None, "pending": pending}
+            placed = self.both_stale(conn)
+            self.waiting[conn] = {"due": due, "at": self.now, "lifted": None,
+                                  "pending": placed in ("pending", "beside a take-back"),
+                                  "drains": placed == "pending",
+                                  "taken back": placed == "taken back"}
             if gen != self.cal_gens.get(conn, 0):
                 self.waiting[conn].update(lifted=self.cycle, pending=True)
                 self.cal_gens[conn] = gen
@@ -160,11 +183,16 @@ class Bench:
             return
         self.hands.append((self.cycle, conn))
         if entry["lifted"] is not None:
-            if self.cycle - entry["lifted"] > LIFT_CYCLES:
+            allowed = LIFT_CYCLES + (TAKE_BACK_CYCLES if entry["taken back"] else 0)
+            if self.cycle - entry["lifted"] > allowed:
                 self.fail(f"cycle {self.cycle}: connection {conn} handed "
                           f"{self.cycle - entry['lifted']} cycles after its set-up")
             return
         if entry["pending"]:
+            # Forget the stale copy that a pending connection most likely left with
+            copies = self.stale_copies(conn)
+            if entry["drains"] and copies and min(copies) <= self.now + PACE_LEAD_NS + SLOT_NS:
+                copies.remove(min(copies))
             return
         lead = entry["due"] - self.now
         self.leads.append(lead)
@@ -190,7 +218,8 @@ class Bench:
             leads = sorted(self.leads)
             log(f"{name}: {len(self.hands)} hands, {len(leads)} at their pacing time, handed "
                 f"from {leads[-1]} ns ahead to {-leads[0]} ns behind it, "
-                f"{self.handed_back} inserts handed back for their generation")
+                f"{self.handed_back} inserts handed back for their generation, "
+                f"{self.taken_back} stale copies taken back")
         if self.errors:
             raise AssertionError(f"{name}: {len(self.errors)} errors, first: {self.errors[0]}")
 
@@ -335,7 +364,7 @@ async def random_setups(dut):
         if len(bench.inserts) < 4 and rng.random() < 0.3:
             conn = rng.randrange(CONNS)
             queued = {each for each, _, _ in bench.inserts}
-            if conn not in bench.waiting and conn not in queued and bench.stale_copies(conn) < 2:
+            if conn not in bench.waiting and conn not in queued:
                 bench.insert(conn, bench.now + rng.randrange(-200, rng.choice((400, 4000, FAR_NS))))
         if not bench.lifts and rng.random() < 0.01:
             waiting = sorted(bench.waiting)
@@ -383,35 +412,126 @@ async def insert_behind_setup(dut):
 
 @cocotb.test()
 async def both_copies_stale(dut):
-    """A connection paced again with both copies stale leaves with the first stale copy."""
+    """A connection paced again after any number of set-ups that found it waiting keeps its time."""
     bench = Bench(dut, seed=15)
     await bench.start()
     conn = 5
-    first, second = bench.now + 6000, bench.now + 9000
-    bench.insert(conn, first)
-    await bench.run(20)
-    bench.lift(conn)
-    await bench.run(20)
-    bench.insert(conn, second)
-    await bench.run(20)
-    bench.lift(conn)
-    await bench.run(20)
 
-    # Pace again with both copies stale, to a time before either stale slot
-    bench.insert(conn, bench.now + 1000)
+    # Set up six times, each time while the connection waits for a later slot than the next one.
+    # Two other connections share each slot, so the copy sits at the tail, in the middle or at
+    # the head of its slot chain.
+    stale = []
+    positions = ("tail", "head", "middle")
+    for round_number in range(6):
+        due = bench.now + 9000 - 1000 * round_number
+        others = [100 + 2 * round_number, 101 + 2 * round_number]
+        order = [conn] + others
+        for _ in range(round_number % 3):
+            order.append(order.pop(0))
+        for each in order:
+            bench.insert(each, due)
+        await bench.run(20)
+        if conn not in bench.waiting:
+            bench.fail(f"set-up {round_number + 1}: insert due {due} ns handed back at once")
+        bench.lift(conn)
+        await bench.run(20)
+        stale.append(due)
+        log(f"set-up {round_number + 1}: connection lifted from the "
+            f"{positions[round_number % 3]} of its slot chain at {due} ns")
+
+    # Pace again, to a time before every stale slot
+    due = bench.now + 1000
+    bench.insert(conn, due)
     await bench.run(4)
     entry = bench.waiting[conn]
-    if not entry["pending"]:
-        bench.fail("bench does not see both copies stale")
+    if entry["pending"] or not entry["taken back"]:
+        bench.fail("bench does not see a stale copy taken back")
     await bench.settle()
-    left = bench.hands[-1][0] * CYCLE_NS
-    late = left - entry["due"]
-    log(f"pending connection handed {late:.0f} ns after its pacing time, first stale slot "
-        f"{first - entry['due']} ns after it")
-    if not first - entry["due"] - PACE_LEAD_NS - SLOT_NS <= late <= first - entry["due"] + 200:
-        bench.fail(f"pending connection handed {late:.0f} ns after its pacing time, expected at "
-                   f"the first stale slot")
+    left = [cycle for cycle, each in bench.hands if each == conn][-1] * CYCLE_NS
+    late = left - due
+    log(f"connection handed {late:.0f} ns after its pacing time, the earliest stale slot "
+        f"{min(stale) - due} ns after it, {bench.taken_back} stale copies taken back")
+    if not -PACE_LEAD_NS <= late <= 0:
+        bench.fail(f"connection handed {late:.0f} ns after its pacing time, expected within "
+                   f"{PACE_LEAD_NS} ns before it")
+
+    # Let the stale copies that were not taken back drain, and check that none is handed
+    await bench.run(int((max(stale) - bench.now + 500) / CYCLE_NS))
+    hands = len([hand for hand in bench.hands if hand[1] == conn])
+    if hands != 7:
+        bench.fail(f"connection {conn} handed {hands} times, expected 7")
     bench.finish("both_copies_stale")
+
+
+@cocotb.test()
+async def take_back_edges(dut):
+    """An insert beside a take-back is handed back, and one behind a drained stale copy waits."""
+    bench = Bench(dut, seed=17)
+    await bench.start()
+
+    # Leave two stale copies for each of two connections
+    pair = (40, 41)
+    for conn in pair:
+        for offset in (6000, 7000):
+            bench.insert(conn, bench.now + offset)
+            await bench.run(10)
+            bench.lift(conn)
+            await bench.run(10)
+
+    # Insert both in consecutive cycles, so the second meets the take-back of the first
+    for conn in pair:
+        bench.insert(conn, bench.now + 2000)
+    await bench.run(4 + TAKE_BACK_CYCLES)
+    placed = [conn for conn in pair if conn in bench.waiting]
+    log(f"inserts of {pair} in consecutive cycles with both copies stale: {placed} placed")
+    if placed != [pair[0]]:
+        bench.fail(f"expected only {pair[0]} placed and {pair[1]} handed back, placed {placed}")
+    bench.insert(pair[1], bench.now + 2000)
+    await bench.run(4 + TAKE_BACK_CYCLES)
+    if pair[1] not in bench.waiting:
+        bench.fail(f"second insert of {pair[1]} handed back again")
+    await bench.settle()
+
+    # Leave one stale copy at the tail of a crowded slot and another in a later slot
+    conn = 50
+    soon = bench.now + 1500
+    bench.insert(conn, soon)
+    for other in range(60, 200):
+        bench.insert(other, soon)
+    while bench.inserts:
+        await bench.step()
+    bench.lift(conn)
+    await bench.run(10)
+    bench.insert(conn, bench.now + 6000)
+    await bench.run(10)
+    bench.lift(conn)
+    await bench.run(10)
+
+    # Insert while the first stale copy waits in the due list, so it leaves with that copy
+    while bench.now < soon - PACE_LEAD_NS + SLOT_NS + 8:
+        await bench.step()
+    due = bench.now + 3000
+    bench.insert(conn, due)
+    await bench.run(4)
+    if not bench.waiting[conn]["pending"]:
+        bench.fail("bench does not see a stale copy in the due list")
+    for _ in range(400):
+        if conn not in bench.waiting:
+            break
+        await bench.step()
+    early = due - bench.now
+    log(f"insert behind a stale copy in the due list handed {early} ns before its pacing time")
+    if conn in bench.waiting:
+        bench.fail("insert behind a stale copy in the due list not handed with it")
+
+    # Its next insert takes the freed copy and keeps its pacing time
+    bench.insert(conn, due)
+    await bench.run(4)
+    entry = bench.waiting[conn]
+    if entry["pending"] or entry["taken back"]:
+        bench.fail("insert after the drain of a stale copy does not find a free copy")
+    await bench.settle()
+    bench.finish("take_back_edges")
 
 
 def test_tx_calendar():
