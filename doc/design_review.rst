@@ -445,14 +445,14 @@ before they landed.
        each set-up finds it waiting in a slot, so both of its calendar
        copies are stale when it is paced again.
      - Medium
-     - None. The insert marks the connection pending, and it leaves with
-       whichever stale copy is drained first, so its next paced packet can
-       leave up to one horizon late. A third copy would only move the
-       limit. Listed in the README's known issues.
-     - dv/unit/tx_sched ``both_copies_stale`` (handed 4,692 ns after its
-       pacing time) and the scheduler's ``setup_lift`` case. The top-level
-       ``test_pacing_setup_twice_in_horizon`` does not reach it, because its
-       third incarnation is never paced
+     - A third copy would only move the limit, so the insert takes the later
+       stale copy out of its slot chain and is placed with it. A RAM of
+       previous nodes lets the calendar unlink it in three cycles. An insert
+       that finds a stale copy already in the due list is marked pending and
+       leaves with that copy, which is drained before its own slot.
+     - dv/unit/tx_sched ``both_copies_stale`` (six set-ups, handed 92 ns
+       before its pacing time), ``take_back_edges``, ``random_setups`` and
+       the scheduler's ``setup_lift`` case
    * - 2
      - A slot moves to the due list 128 ns before it starts, and a busy due
        list drains one node a cycle behind inserts, so a connection could

@@ -497,8 +497,10 @@ Transmit event (``isz_tx_sched``)
 
    The calendar (``isz_tx_calendar``) keeps its slot chains and its due list
    in its own link RAM. Every connection owns two nodes there, its two copies,
-   and a place RAM holds for each connection which copies are in the calendar
-   and which one is live. Inserts, lifts and drains update a place
+   and a place RAM holds for each connection which copies are in the calendar,
+   which one is live and the slot of each, with one lap bit above it. A third
+   RAM keeps the previous node of every node in a slot chain. Inserts, lifts
+   and drains update a place
    read-modify-write, one a cycle, with the write forwarded to the next
    operation. An insert pushes a free copy at the head of its slot. A due slot
    is appended to the due list whole, and the due list is drained one node in
@@ -516,12 +518,17 @@ Transmit event (``isz_tx_sched``)
    in the calendar is still dropped, because lifting it on each ACK or request
    would cost an event and a new insert each time. A connection that is paced
    again while its stale copy waits takes the other copy, so it keeps its new
-   pacing time. With both copies stale, which needs two set-ups within one
-   horizon of each other that both find a live copy, an insert marks the
-   connection pending instead. It then leaves with whichever stale copy is
-   drained first. If that slot comes before its pacing time, its next event
-   finds it held and places it again with the freed copy. Otherwise its next
-   paced packet leaves up to that slot late, at most one horizon. Every insert
+   pacing time. Both copies are stale only after two set-ups within one
+   horizon of each other that both find a live copy. If both still wait in
+   their slot chains, the insert frees the later one and the calendar unlinks
+   it from its chain, which holds every operation but a lift for three
+   cycles. The insert is then placed again and takes the freed copy, so any
+   number of set-ups keeps the new pacing time. If one stale copy has already
+   been moved to the due list, the insert marks the connection pending
+   instead, and the connection leaves with that copy, which is drained before
+   the insert's own slot. Its next event finds it held and places it again
+   with the freed copy. An insert that meets a take-back still under way is
+   handed to the ready list at once to be decided again. Every insert
    carries the generation it was decided under, and the place keeps the
    generation of the last set-up. An insert of the earlier incarnation that
    still waited in the data membership's output queue when the set-up came,
