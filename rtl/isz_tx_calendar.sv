@@ -164,7 +164,7 @@ module isz_tx_calendar #(
   node_t due_link_waddr;
   node_t due_link_wdata;
 
-  // Take-back of a stale copy from its slot chain, and the insert that waits for it
+  // Track the take-back of a stale copy and the insert that waits for it
   typedef enum logic [1:0] {
     TAKE_IDLE   = 2'd0,
     TAKE_SETTLE = 2'd1,
