@@ -267,10 +267,12 @@ module isz_rx_intake #(
         need.arm     = 1'b1;
         need.reclaim = 1'b1;
       end
-      // Give every RNR or CIE NACK a follow-up place, because receipt_walks counts its receipt
-      // until the walk that carries it ends
+      // Reserve a follow-up place for an ending NACK, whose receipt walk lifts the resend hold,
+      // and for a NACK of a retried copy, whose arrival no received bit shows. An RNR NACK of a
+      // first copy takes a place only when one is free.
       PT_NACK: begin
-        need.fu   = data_view.nack_kind inside {NK_ORDER_WAIT, NK_RNR, NK_CIE};
+        need.fu   = data_view.nack_kind == NK_ORDER_WAIT || data_view.nack_kind == NK_CIE ||
+            (data_view.nack_kind == NK_RNR && data_view.attempt != '0);
         need.rue  = 1'b1;
         need.arm  = 1'b1;
         need.wake = 1'b1;
@@ -479,6 +481,9 @@ module isz_rx_intake #(
   a_ending_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       end_pop |-> end_valid[end_head]);
+
+  a_ending_reserves_follow_up :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) parsed_ends |-> need.fu);
 
   a_ending_not_dropped :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

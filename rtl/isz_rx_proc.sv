@@ -776,6 +776,7 @@ module isz_rx_proc #(
 
   // Advance the receive windows on release
   ctx_t release_ctx;
+  logic receipt_skipped;
   psn_t rcv_base;
   psn_t ack_base;
   psn_t req_base;
@@ -818,6 +819,7 @@ module isz_rx_proc #(
     release_ctx.rwin.ack_bitmap = ack_bitmap;
     release_ctx.rwin.req_base   = req_base;
     release_ctx.rwin.req_bitmap = req_bitmap;
+    release_ctx.snd.receipt_walks = d_act.ctx.snd.receipt_walks - 4'(receipt_skipped);
   end
 
   assign rel_valid = d_done;
@@ -954,8 +956,9 @@ module isz_rx_proc #(
   // follow-up the queue cannot take is skipped, so a slow walk never holds up the stream, and the
   // ACK arms the retransmit timer for now instead. Its fire runs the same walk, while the timer
   // may otherwise be far off or cancelled. A NACK that arms its own timer skips without it. Pull
-  // data, resyncs, order-wait NACKs and retry receipts reserve their place, because a completion
-  // or a note may have no other walk to carry it.
+  // data, resyncs, order-wait NACKs, ending NACKs and the receipts of retried copies reserve
+  // their place, because a completion or a note may have no other walk to carry it. The RNR
+  // NACK of a first copy can skip, and its receipt then leaves the count of receipt walks alone.
   isz_rx_fu_queue #(
       .DEPTH(OUT_DEPTH)
   ) u_fu_out (
@@ -1115,6 +1118,18 @@ module isz_rx_proc #(
       (d_need.fu || fu_merge || reserve_t'(fu_level) + reserved_fu + 1'b1 < reserve_t'(OUT_DEPTH));
   assign fu_skip = d_out && d_first_act.fu_valid && !fu_push && !d_first_act.arm_valid;
 
+  // Take a skipped receipt off the count at release, which can come cycles after the push
+  logic receipt_skipped_now;
+  logic receipt_skipped_held;
+
+  assign receipt_skipped_now = d_out && d_first_act.fu_note.receipt.valid && !fu_push;
+
+  always_ff @(posedge clk) begin
+    if (d_out) receipt_skipped_held <= receipt_skipped_now;
+  end
+
+  assign receipt_skipped = d_first ? receipt_skipped_now : receipt_skipped_held;
+
 `ifndef SYNTHESIS
   // Check only from the first clock edge in reset, because the state before it is random
   logic reset_seen;
@@ -1170,6 +1185,9 @@ module isz_rx_proc #(
   c_follow_up_skipped :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_skip);
 
+  c_receipt_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) receipt_skipped_now);
+
   c_follow_up_merged :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fu_push && fu_merge);
 
@@ -1179,10 +1197,19 @@ module isz_rx_proc #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       c_go && c_act.fu_note.receipt.valid |-> c_ctx.snd.receipt_walks != '1);
 
-  // Every counted receipt gets its walk, which counts it off
+  // A receipt with a reserved place always gets its walk, which counts it off
   a_receipt_walked :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      d_out && d_first_act.fu_note.receipt.valid |-> fu_push);
+      d_out && d_first_act.fu_note.receipt.valid && d_need.fu |-> fu_push);
+
+  // The resend hold never outlives the count, because an ending NACK reserves its place
+  a_hold_counted :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rel_valid && rel_mask[SEG_SND] && rel_ctx.snd.ended_hold |-> rel_ctx.snd.receipt_walks != '0);
+
+  a_skip_counted_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rel_valid && receipt_skipped |-> d_act.ctx.snd.receipt_walks != '0);
 
   a_credits_positive :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

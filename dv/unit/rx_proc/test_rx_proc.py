@@ -421,6 +421,57 @@ async def rx_ending_nacks(dut):
 
 
 @cocotb.test()
+async def rx_rnr_nack_burst(dut):
+    """RNR NACKs of first copies are taken one every 4 cycles while loss recovery takes no
+    follow-up. Each takes a free follow-up place or none, and receipt_walks counts only the
+    receipts that got a place. An ending NACK behind them still gets its place and its count."""
+    tb = Harness(dut, seed=21)
+    for conn in range(4):
+        tb.activate(conn)
+    await tb.start()
+    for idx in range(16):
+        tb.itt.put(idx, st=dict(conn=idx % 4, rsn=idx, op=0, tag=idx),
+                   dyn=dict(state=E["ITT_SENT"], psn=40 + idx, attempt=0))
+    tb.stopped.add("fu")
+
+    # Twelve RNR NACKs back to back, the connections taking turns
+    words = {}
+    for idx in range(12):
+        tb.push(idx % 4, ptype="PT_NACK", nack_kind=E["NK_RNR"], itt_idx=idx, rsn=idx,
+                psn=40 + idx, attempt=0, delay=1000)
+        words[tb.beats[-1][0]] = idx
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+    cycles = [cycle for cycle, word in tb.taken if word in words]
+    queued = int(dut.u_dut.fu_level.value)
+    cocotb.log.info("12 RNR NACKs taken at cycles %s, %d follow-ups waiting", cycles, queued)
+    assert len(cycles) == 12 and cycles[-1] - cycles[0] <= 4 * 11
+    assert tb.count("CNT_NACK_RECEIVED") == 12
+
+    # A CIE NACK still finds its place
+    tb.push(3, ptype="PT_NACK", nack_kind=E["NK_CIE"], itt_idx=15, rsn=15, psn=55, attempt=0,
+            code=0x31)
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+    snd = tb.get_ctx(3)["snd"]
+    cocotb.log.info("conn 3: receipt_walks %d, ended_hold %d", snd["receipt_walks"],
+                    snd["ended_hold"])
+    assert snd["ended_hold"] == 1
+
+    # Every counted receipt comes out of the queue, and no other
+    tb.stopped.clear()
+    await tb.settle()
+    for conn in range(4):
+        followed = len([n for c, n in tb.out["fu"] if c == conn and n["receipt"]["valid"]])
+        snd = tb.get_ctx(conn)["snd"]
+        cocotb.log.info("conn %d: %d receipt follow-ups, receipt_walks %d", conn, followed,
+                        snd["receipt_walks"])
+        assert snd["receipt_walks"] == followed
+    assert 0 < len(tb.out["fu"]) < 13
+    assert tb.get_ctx(3)["snd"]["ended_hold"] == 1
+
+
+@cocotb.test()
 async def rx_pull_data(dut):
     """Pull data completes an unordered pull at once and a pull-data resync ends a pull."""
     tb = Harness(dut, seed=7)
