@@ -589,12 +589,16 @@ Received header (``isz_rx_proc``)
    clear ``tx_blocked`` and wake the scheduler, send one rate event and
    queue one follow-up. An ACK whose follow-up finds the queue full arms
    ``TK_RETX`` for the present instead, and the fire runs the same walk.
-   An ACK with a retry receipt, and every RNR or CIE NACK, reserves its
-   follow-up place and hands the receipt to the walk in the follow-up's
-   note, because the next receipt replaces the one in PEER. Two receipts
-   never merge into one follow-up. Each receipt taken adds one to
-   ``receipt_walks`` in SND, and the last walk that carries it takes one
-   off. NACKs act on the ITT entry whose index, RSN and attempt they echo.
+   An ACK with a retry receipt, a CIE NACK and an RNR NACK of a retried
+   copy reserve their follow-up place and hand the receipt to the walk in
+   the follow-up's note, because the next receipt replaces the one in
+   PEER. An RNR NACK of a first copy reserves nothing. It takes a place
+   only when one is free beyond the reservations, and otherwise its
+   receipt is dropped, because the copy set the received bit that the
+   next ACK reports. Two receipts never merge into one follow-up. Each
+   receipt that is queued adds one to ``receipt_walks`` in SND, and the
+   last walk that carries it takes one off. NACKs act on the ITT entry
+   whose index, RSN and attempt they echo.
    An RNR NACK that is retried appends the entry to ``rnr_q``. A CIE NACK
    writes its status and code into the entry and sets ``ITT_RESYNC_WAIT``.
    It appends the entry to ``rnr_q`` for its resync while the tail of the
