@@ -592,10 +592,11 @@ Received header (``isz_rx_proc``)
    An ACK with a retry receipt, a CIE NACK and an RNR NACK of a retried
    copy reserve their follow-up place and hand the receipt to the walk in
    the follow-up's note, because the next receipt replaces the one in
-   PEER. An RNR NACK of a first copy reserves nothing. It takes a place
-   only when one is free beyond the reservations, and otherwise its
-   receipt is dropped, because the copy set the received bit that the
-   next ACK reports. Two receipts never merge into one follow-up. Each
+   PEER. An RNR NACK of a first copy reserves nothing. Its follow-up is
+   queued when a place is free beyond the reservations or merges into a
+   waiting follow-up of its connection that has no note, and otherwise its
+   receipt is dropped, because the copy set the received bit that the next
+   ACK reports. Two receipts never merge into one follow-up. Each
    receipt that is queued adds one to ``receipt_walks`` in SND, and the
    last walk that carries it takes one off. NACKs act on the ITT entry
    whose index, RSN and attempt they echo.

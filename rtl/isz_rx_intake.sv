@@ -269,7 +269,7 @@ module isz_rx_intake #(
       end
       // Reserve a follow-up place for an ending NACK, whose receipt walk lifts the resend hold,
       // and for a NACK of a retried copy, whose arrival no received bit shows. An RNR NACK of a
-      // first copy takes a place only when one is free.
+      // first copy reserves nothing.
       PT_NACK: begin
         need.fu   = data_view.nack_kind == NK_ORDER_WAIT || data_view.nack_kind == NK_CIE ||
             (data_view.nack_kind == NK_RNR && data_view.attempt != '0);

@@ -1118,7 +1118,8 @@ module isz_rx_proc #(
       (d_need.fu || fu_merge || reserve_t'(fu_level) + reserved_fu + 1'b1 < reserve_t'(OUT_DEPTH));
   assign fu_skip = d_out && d_first_act.fu_valid && !fu_push && !d_first_act.arm_valid;
 
-  // Take a skipped receipt off the count at release, which can come cycles after the push
+  // Take a skipped receipt back off the count at release. Hold the flag, because pool writes
+  // can keep the release past the first cycle of stage D.
   logic receipt_skipped_now;
   logic receipt_skipped_held;
 
