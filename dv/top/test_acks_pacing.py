@@ -1308,10 +1308,9 @@ async def paced_round(env, peer, conns, pace, pushes, round_index, late):
         env.model.tear_down("u", conn)
 
 
-@cocotb.test(timeout_time=200, timeout_unit="ms")
-async def test_pacing_lateness_at_load(dut):
-    """Paced pushes at 90 % load leave within 64 ns of their pacing time, none early."""
-    seed = 3105
+async def load_start(dut, seed):
+    """Start the block for the load tests; returns the environment, the peer, the interval that
+    the ACKs give and the pushes of each connection per round."""
     env = Environment(dut, CFG, seed, pair=False)
     await env.start()
     bus = env.regs["u"]
@@ -1334,6 +1333,14 @@ async def test_pacing_lateness_at_load(dut):
     cocotb.log.info("RTT %d ns, interval %d ns, %d connections offer %.3f pushes per cycle, %d "
                     "pushes each per round", LOAD_RTT_NS, pace, LOAD_CONNS,
                     LOAD_CONNS / pace * CYCLE_NS, pushes)
+    return env, peer, pace, pushes
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_pacing_lateness_at_load(dut):
+    """Paced pushes at 90 % load leave within 64 ns of their pacing time, none early."""
+    seed = 3105
+    env, peer, pace, pushes = await load_start(dut, seed)
 
     # Measure over rounds of new connections
     late = []
@@ -1356,10 +1363,168 @@ async def test_pacing_lateness_at_load(dut):
     cocotb.log.info("end checks done: %s", env.progress_line())
 
 
+# T1 of paced pushes at load
+
+
+def t1_shift(packet, due_ns):
+    """T1 of a packet less a pacing time, in serial order."""
+    return (packet.header.t1 - due_ns + lay.TIME_HALF) % lay.TIME_MOD - lay.TIME_HALF
+
+
+def paced_t1_shifts(flows, pace):
+    """T1 less pacing time of every paced push after the first paced one, by connection and PSN."""
+    shifts = []
+    for flow in flows.values():
+        for psn in range(2, len(flow.pushes)):
+            due = flow.pushes[psn - 1].offer_ns + pace
+            shifts.append((flow.conn, psn, t1_shift(flow.pushes[psn], due)))
+    return shifts
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_paced_t1_at_load(dut):
+    """No paced push at 90 % load carries a T1 before its pacing time."""
+    seed = 3125
+    env, peer, pace, pushes = await load_start(dut, seed)
+    late = []
+    conns = env.rng.sample(range(CFG.conns), LOAD_CONNS)
+    await paced_round(env, peer, conns, pace, pushes, 0, late)
+    shifts = paced_t1_shifts(peer.flows, pace)
+
+    # Report the T1 of every paced push against its pacing time
+    early = [(conn, psn, shift) for conn, psn, shift in shifts if shift < -OFFER_SLACK_NS]
+    cocotb.log.info("T1 less pacing time of %d paced pushes, ns: %s", len(shifts),
+                    spread([shift for _, _, shift in shifts]))
+    share = 100 * len(early) / max(1, len(shifts))
+    cocotb.log.info("%d of %d paced pushes (%.1f %%) carry a T1 before their pacing time, the "
+                    "earliest %d ns", len(early), len(shifts), share,
+                    -min((shift for _, _, shift in shifts), default=0))
+    for conn, psn, shift in early[:8]:
+        cocotb.log.info("connection %d, push %d: T1 %d ns before its pacing time", conn, psn,
+                        -shift)
+    env.model.require(shifts, "no paced push was sent")
+    env.model.check(not early, f"{len(early)} of {len(shifts)} paced pushes at 90 % load carry a "
+                    f"T1 before their pacing time, the earliest "
+                    f"{-min(shift for _, _, shift in early) if early else 0} ns, expected none")
+    await env.wait_quiet()
+    env.model.final_check()
+    await env.check_counters("u", clean=True)
+    env.model.assert_clean()
+    cocotb.log.info("end checks done: %s", env.progress_line())
+
+
+# T1 of a paced push after a stalled stream
+
+QUIET_TIMERS = dict(rto_min=LOAD_TIMER_NS, probe_min=LOAD_TIMER_NS,
+                    lost_nack_timeout=LOAD_TIMER_NS, reorder_window=LOAD_TIMER_NS)
+STALL_CWND = ONE_PACKET // 2
+STALL_RTT_NS = 1010
+STALL_PUSHES = 5
+STALLS_NS = (4140, 4645, 5150, 5655)
+
+# The stall starts this long before the pacing time of the second paced push
+STALL_LEAD_NS = 60
+
+
+async def add_peer(env, conn, peer_id, cwnd, fabric=DEFAULT_TARGET, endpoint=DEFAULT_TARGET):
+    """Set up one more unordered connection of u, whose far end the test plays."""
+    env.model.set_up("peer", peer_id, conn, False, "u")
+    await connect(env, conn, peer_id, False, cwnd=cwnd, fabric=fabric, endpoint=endpoint)
+    return ScriptPeer(env, conn, peer_id)
+
+
+async def ack_taken(env, peer, since, text):
+    """Wait until the block has taken an ACK of the peer's connection that arrived after the
+    first since; returns its receive time and cycle."""
+    def found():
+        return [(rx_ns, cycle) for ack, rx_ns, cycle in peer.acks[since:]
+                if ack.header.dst_conn == peer.conn]
+
+    await wait_until(env, found, 4000, text, step=1)
+    return found()[0]
+
+
+def since_t1(rx_ns, packet):
+    return (rx_ns - packet.header.t1) % lay.TIME_MOD
+
+
+async def wait_completed(env, conn, text, limit_cycles=40_000):
+    await wait_until(env, lambda: not [t for t in env.model.open_transactions()
+                                       if t.inst == "u" and t.conn == conn], limit_cycles,
+                     text, step=100)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_paced_t1_after_stall(dut):
+    """A paced push whose pacing time follows a push held up by a stalled stream carries that
+    pacing time as its T1."""
+    targets = dict(fabric=LOAD_TARGET, endpoint=LOAD_TARGET)
+    env = peer = None
+    for index, stall_ns in enumerate(STALLS_NS):
+        conn, peer_id = 90 + index, 0x360 + index
+        if env is None:
+            env, peer = await start(dut, 3121, conn, peer_id, cwnd=STALL_CWND,
+                                    params=dict(STILL, **QUIET_TIMERS), **targets)
+            OfferWatch(env)
+        else:
+            peer = await add_peer(env, conn, peer_id, STALL_CWND, **targets)
+
+        # Pace the connection by the ACK of push 0
+        since = len(peer.acks)
+        peer.on_push = lambda packet, peer=peer: (peer.acknowledge_at(packet, STALL_RTT_NS)
+                                                  if packet.header.psn == 0 else None)
+        for number in range(STALL_PUSHES):
+            env.initiator("u").add(conn, lay.OP_PUSH, 64, (conn << 8) + number)
+        rx_ns, _ = await ack_taken(env, peer, since, f"the ACK of push 0 of connection {conn}")
+        result = first_result(peer.pushes[0], rx_ns, STALL_CWND)
+        env.model.require(result.paced and result.pace, f"connection {conn}: the first result "
+                          "does not pace the connection")
+        await wait_until(env, lambda: 1 in peer.pushes, 4000, "the first paced push", step=1)
+        pace = result.pace
+        due = peer.pushes[1].offer_ns + pace
+        cocotb.log.info("connection %d: ACK received %d ns after the T1 of push 0, interval %d ns, "
+                        "push 1 offered %d ns after the ACK", conn,
+                        since_t1(rx_ns, peer.pushes[0]), pace, peer.pushes[1].offer_ns - rx_ns)
+
+        # Stall the stream over the pacing time of push 2
+        await wait_ns(env, due - STALL_LEAD_NS)
+        hold_transmit(env, True)
+        await wait_ns(env, due - STALL_LEAD_NS + stall_ns)
+        hold_transmit(env, False)
+        await wait_until(env, lambda: len(peer.pushes) == STALL_PUSHES, 20_000,
+                         f"the pushes of connection {conn}")
+
+        # Check each paced push against its pacing time
+        for psn in range(2, STALL_PUSHES):
+            packet = peer.pushes[psn]
+            due = peer.pushes[psn - 1].offer_ns + pace
+            late = packet.offer_ns - due
+            shift = t1_shift(packet, due)
+            cocotb.log.info("connection %d, stall %d ns, push %d: offered %d ns after its pacing "
+                            "time, T1 %d ns from it", conn, stall_ns, psn, late, shift)
+            env.model.check(late >= -OFFER_SLACK_NS, f"connection {conn}, stall {stall_ns} ns: "
+                            f"push {psn} offered {-late} ns before its pacing time")
+            env.model.check(shift >= -OFFER_SLACK_NS, f"connection {conn}, stall {stall_ns} ns: "
+                            f"push {psn} carries a T1 {-shift} ns before its pacing time, one "
+                            f"interval of {pace} ns after push {psn - 1} was offered")
+
+        # Acknowledge every push
+        last = peer.pushes[STALL_PUSHES - 1]
+        peer.acknowledge(STALL_PUSHES, last.header.t1)
+        await wait_completed(env, conn, f"the completions of connection {conn}")
+    await finish(env, peer)
+
+
 # Pytest entries, one build of the single instance for this module
 
 # Known issues: these fail on the design as it stands
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_paced_t1_at_load": "124 of 896 paced pushes (13.8 %) carry a T1 before their pacing "
+        "time, up to 679 ns before it",
+    "test_paced_t1_after_stall": "the push whose pacing time follows a push held up by a stall "
+        "of 4,140 to 5,655 ns carries the previous T1 plus the interval, 2,063 to 3,574 ns before "
+        "its pacing time",
+}
 
 
 def known(name):
@@ -1381,6 +1546,8 @@ TESTS = [known(name) for name in [
     "test_pacing_setup_paced_longer",
     "test_pacing_setup_burst",
     "test_pacing_lateness_at_load",
+    "test_paced_t1_at_load",
+    "test_paced_t1_after_stall",
 ]]
 
 
