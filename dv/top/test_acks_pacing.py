@@ -1,6 +1,7 @@
 """ACK building and pacing time at the top level"""
 
 import math
+import random
 import sys
 import warnings
 from collections import deque
@@ -179,13 +180,17 @@ class ScriptPeer(Peer):
         self.env.feed.inject(packet, loop.cycle if at is None else at)
         return packet
 
-    def acknowledge_at(self, packet, rtt_ns):
-        """Acknowledge a push of the block so that the ACK is received rtt_ns after its T1."""
+    def acknowledge_at(self, packet, rtt_ns, upto=None):
+        """Acknowledge a push of the block so that the ACK is received rtt_ns after its T1.
+
+        The ACK reports the PSNs below upto, or up to the push when upto is not given.
+        """
         loop = self.env.loop
         wait = (packet.header.t1 + rtt_ns - loop.now_ns() + lay.TIME_HALF) % lay.TIME_MOD
         wait -= lay.TIME_HALF
         due = loop.cycle + max(1, math.ceil(wait / CYCLE_NS))
-        return self.acknowledge(packet.header.psn + 1, packet.header.t1, due)
+        upto = packet.header.psn + 1 if upto is None else upto
+        return self.acknowledge(upto, packet.header.t1, due)
 
     def close(self):
         """The peer's own transactions end with the block's answers, which the test saw."""
@@ -1515,6 +1520,194 @@ async def test_paced_t1_after_stall(dut):
     await finish(env, peer)
 
 
+# Release order after a result clears pacing
+
+ORDER_CWND = ONE_PACKET // 64
+ORDER_INCREASE = 65_535
+ORDER_PARAMS = dict(rue_cwnd_min=ORDER_CWND, rue_increase=32_768 << 16 | ORDER_INCREASE,
+                    rue_gain=0, **QUIET_TIMERS)
+ORDER_RUE = rue_ref.Params(cwnd_min=ORDER_CWND, additive_increase=ORDER_INCREASE, fabric_gain=0,
+                           endpoint_gain=0)
+ORDER_TARGETS = dict(fabric=LOAD_TARGET, endpoint=LOAD_TARGET)
+PULL_LENGTH = 512
+
+
+def order_result(packet, rx_ns, acked, state=None):
+    """The rate result of an ACK that echoes a packet's T1, from the rate-update rules."""
+    if state is None:
+        state = rue_ref.State(ORDER_CWND, ORDER_CWND, 0, 0, LOAD_TARGET, LOAD_TARGET)
+    event = rue_ref.Event(rue_ref.ACK, acked, packet.header.t1, rx_ns % lay.TIME_MOD, 0, state)
+    return rue_ref.update(ORDER_RUE, event)
+
+
+def first_copies(env, conn, since):
+    """First copies of the pushes and pull requests of a connection since a point, in the order
+    they went on the stream."""
+    seen = set()
+    packets = []
+    for packet in env.transmitted["u"][since:]:
+        h = packet.header
+        if packet.ptype not in (lay.PT_PUSH, lay.PT_PULL_REQ) or h.src_conn != conn:
+            continue
+        if (packet.ptype, h.psn) not in seen:
+            seen.add((packet.ptype, h.psn))
+            packets.append(packet)
+    return packets
+
+
+async def release_after_clear(env, peer, rtt_ns, ops, clear_cycles):
+    """Pace a connection by a BACK that reports nothing, queue requests behind its first paced
+    push, then clear pacing by a BACK of both pushes. Returns the old pacing time and the first
+    copies of the queued requests in the order they left."""
+    conn = peer.conn
+    initiator = env.initiator("u")
+
+    # Send push 0 and pace the connection by a BACK with unchanged bases
+    since = len(peer.acks)
+    initiator.add(conn, lay.OP_PUSH, 64, conn << 8)
+    await wait_until(env, lambda: 0 in peer.pushes, 4000, f"push 0 of connection {conn}", step=1)
+    lead = peer.pushes[0]
+    peer.acknowledge_at(lead, rtt_ns, upto=0)
+    rx_ns, _ = await ack_taken(env, peer, since, f"the first BACK of connection {conn}")
+    paced = order_result(lead, rx_ns, 0)
+    env.model.require(paced.paced and paced.pace, f"connection {conn}: the first BACK does not "
+                      "pace the connection")
+    await ClockCycles(env.dut.clk, ACK_DECISION_CYCLES)
+
+    # Send push 1 as the first paced packet
+    initiator.add(conn, lay.OP_PUSH, 64, (conn << 8) + 1)
+    await wait_until(env, lambda: 1 in peer.pushes, 4000, f"push 1 of connection {conn}", step=1)
+    first = peer.pushes[1]
+    old_due = first.offer_ns + paced.pace
+    cocotb.log.info("connection %d: BACK received %d ns after the T1 of push 0, interval %d ns, "
+                    "push 1 offered %d ns after the BACK", conn, since_t1(rx_ns, lead), paced.pace,
+                    first.offer_ns - rx_ns)
+
+    # Queue the other requests behind push 1
+    since_tx = len(env.transmitted["u"])
+    for index, op in enumerate(ops):
+        initiator.add(conn, op, 64 if op == lay.OP_PUSH else PULL_LENGTH, (conn << 8) + 2 + index)
+    await ClockCycles(env.dut.clk, clear_cycles)
+
+    # Report both pushes received and acknowledged, which clears pacing
+    since = len(peer.acks)
+    peer.acknowledge(2, first.header.t1)
+    rx_ns, _ = await ack_taken(env, peer, since, f"the second BACK of connection {conn}")
+    cleared = order_result(first, rx_ns, 2, paced.state)
+    env.model.require(not cleared.paced, f"connection {conn}: the second BACK keeps the "
+                      "connection paced")
+    env.model.require(rx_ns < old_due, f"connection {conn}: the second BACK was received "
+                      f"{rx_ns - old_due} ns after the old pacing time")
+    cocotb.log.info("connection %d: BACK of both pushes received %d ns before the old pacing "
+                    "time, window %d/65536 packets", conn, old_due - rx_ns, cleared.cwnd)
+
+    # Wait for every queued request to leave
+    await wait_until(env, lambda: len(first_copies(env, conn, since_tx)) == len(ops), 40_000,
+                     f"the queued requests of connection {conn}")
+    return old_due, first_copies(env, conn, since_tx)
+
+
+def check_release(env, conn, old_due, packets):
+    """Check that each window left in RSN order and nothing before the old pacing time."""
+    for packet in packets:
+        h = packet.header
+        cocotb.log.info("connection %d: %s PSN %d RSN %d offered %d ns from the old pacing time, "
+                        "T1 %d ns from it", conn, lay.PACKET_NAMES[packet.ptype], h.psn, h.rsn,
+                        packet.offer_ns - old_due, t1_shift(packet, old_due))
+    for ptype in (lay.PT_PUSH, lay.PT_PULL_REQ):
+        rsns = [p.header.rsn for p in packets if p.ptype == ptype]
+        env.model.check(rsns == sorted(rsns), f"connection {conn}: {lay.PACKET_NAMES[ptype]} "
+                        f"RSNs in the order they left {rsns}, expected RSN order")
+    early = [(lay.PACKET_NAMES[p.ptype], p.header.rsn, old_due - p.offer_ns) for p in packets
+             if p.offer_ns < old_due - OFFER_SLACK_NS]
+    env.model.check(not early, f"connection {conn}: (type, RSN, ns) left before the old pacing "
+                    f"time {early}")
+
+
+async def complete_requests(env, peer):
+    """Acknowledge every push and pull request of a connection and send the pull data."""
+    conn = peer.conn
+    requests = [p for p in first_copies(env, conn, 0) if p.ptype == lay.PT_PULL_REQ]
+    last = peer.pushes[max(peer.pushes)]
+    peer.req_base = len(requests)
+    peer.acknowledge(len(peer.pushes), last.header.t1)
+    for request in requests:
+        h = request.header
+        pull = env.model.initiator_txn("u", conn, h.rsn)
+        pull.deliveries.append(Delivery(env.loop.cycle, env.loop.now_ns(), 0, 0, 0, h.psn))
+        pull.expected = (lay.ST_SUCCESS, 0, PULL_LENGTH)
+        env.feed.inject(peer.header(lay.PT_PULL_DATA, psn=peer.tx_data_psn, rsn=h.rsn,
+                                    itt_idx=h.itt_idx, length=PULL_LENGTH,
+                                    handle=env.rng.getrandbits(48)))
+        peer.tx_data_psn += 1
+    await wait_completed(env, conn, f"the completions of connection {conn}")
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_paced_release_order_after_result(dut):
+    """Requests queued behind a paced push leave each window in RSN order, and none before the
+    old pacing time, after a result clears pacing."""
+    env = peer = None
+    for index, count in enumerate((6, 9, 12)):
+        conn, peer_id = 80 + index, 0x320 + index
+        if env is None:
+            env, peer = await start(dut, 3120, conn, peer_id, cwnd=ORDER_CWND, params=ORDER_PARAMS,
+                                    **ORDER_TARGETS)
+            OfferWatch(env)
+        else:
+            peer = await add_peer(env, conn, peer_id, ORDER_CWND, **ORDER_TARGETS)
+        ops = [lay.OP_PUSH, lay.OP_PULL, lay.OP_PULL] * (count // 3)
+        old_due, packets = await release_after_clear(env, peer, 200, ops, 200)
+        check_release(env, conn, old_due, packets)
+        await complete_requests(env, peer)
+    await finish(env, peer)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_paced_release_order_random(dut):
+    """Eight connections, each paced by one BACK and cleared by the next with random requests
+    queued, send each window in RSN order and nothing before the old pacing time."""
+    seed = 3122
+    conns = [(100 + index, 0x3A0 + index) for index in range(8)]
+    env, peer = await start(dut, seed, conns[0][0], conns[0][1], cwnd=ORDER_CWND,
+                            params=ORDER_PARAMS, **ORDER_TARGETS)
+    OfferWatch(env)
+    peers = {conns[0][0]: peer}
+    for conn, peer_id in conns[1:]:
+        peers[conn] = await add_peer(env, conn, peer_id, ORDER_CWND, **ORDER_TARGETS)
+
+    # Draw each connection's round trip, requests, wait before clearing and start
+    rng = random.Random(seed)
+    plans = {}
+    for conn, _ in conns:
+        ops = [rng.choice((lay.OP_PUSH, lay.OP_PULL)) for _ in range(rng.randint(6, 12))]
+        plans[conn] = SimpleNamespace(rtt_ns=rng.randint(100, 400), ops=ops,
+                                      clear_cycles=rng.randint(40, 1500),
+                                      start_cycles=rng.randint(0, 2000))
+        cocotb.log.info("connection %d: RTT %d ns, requests %s, cleared after %d cycles, start "
+                        "after %d cycles", conn, plans[conn].rtt_ns,
+                        "".join("P" if op == lay.OP_PUSH else "r" for op in ops),
+                        plans[conn].clear_cycles, plans[conn].start_cycles)
+
+    # Run every connection at once
+    outcomes = {}
+
+    async def run(conn):
+        plan = plans[conn]
+        await ClockCycles(env.dut.clk, plan.start_cycles)
+        outcomes[conn] = await release_after_clear(env, peers[conn], plan.rtt_ns, plan.ops,
+                                                   plan.clear_cycles)
+
+    tasks = [cocotb.start_soon(run(conn)) for conn, _ in conns]
+    for task in tasks:
+        await task
+    for conn, _ in conns:
+        check_release(env, conn, *outcomes[conn])
+    for conn, _ in conns:
+        await complete_requests(env, peers[conn])
+    await finish(env, peer)
+
+
 # Pytest entries, one build of the single instance for this module
 
 # Known issues: these fail on the design as it stands
@@ -1524,6 +1717,10 @@ KNOWN_ISSUES = {
     "test_paced_t1_after_stall": "the push whose pacing time follows a push held up by a stall "
         "of 4,140 to 5,655 ns carries the previous T1 plus the interval, 2,063 to 3,574 ns before "
         "its pacing time",
+    "test_paced_release_order_after_result": "with nine requests queued, the pull request of RSN "
+        "10 leaves before that of RSN 9 once the result clears pacing",
+    "test_paced_release_order_random": "six of eight connections send pushes or pull requests out "
+        "of RSN order once their results clear pacing",
 }
 
 
@@ -1548,6 +1745,8 @@ TESTS = [known(name) for name in [
     "test_pacing_lateness_at_load",
     "test_paced_t1_at_load",
     "test_paced_t1_after_stall",
+    "test_paced_release_order_after_result",
+    "test_paced_release_order_random",
 ]]
 
 
