@@ -1708,6 +1708,70 @@ async def test_paced_release_order_random(dut):
     await finish(env, peer)
 
 
+# Pacing of a third set-up within one horizon
+
+THIRD_CWND = ONE_PACKET // 64
+THIRD_RTTS_NS = (312, 312, 50)
+THIRD_PARAMS = dict(STILL, rue_cwnd_min=THIRD_CWND, **QUIET_TIMERS)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_pacing_third_setup_on_time(dut):
+    """A connection set up a third time within one calendar horizon, each set-up paced, sends its
+    second paced push at its pacing time."""
+    conn, peer_id = 110, 0x3C0
+    env, peer = await start(dut, 3123, conn, peer_id, cwnd=THIRD_CWND, params=THIRD_PARAMS,
+                            **ORDER_TARGETS)
+    OfferWatch(env)
+    first_setup_ns = env.loop.now_ns()
+    setup_ns = first_setup_ns
+    old_dues = []
+    for index, rtt_ns in enumerate(THIRD_RTTS_NS):
+        if index:
+            await ClockCycles(env.dut.clk, 200)
+            await tear_down_to_idle(env, conn)
+            peer.restart()
+            await connect(env, conn, peer_id, False, cwnd=THIRD_CWND, **ORDER_TARGETS)
+            setup_ns = env.loop.now_ns()
+
+        # Pace the connection by the ACK of push 0, and let push 1 leave
+        since = len(peer.acks)
+        peer.on_push = lambda packet, rtt_ns=rtt_ns: (peer.acknowledge_at(packet, rtt_ns)
+                                                      if packet.header.psn == 0 else None)
+        for number in range(3):
+            env.initiator("u").add(conn, lay.OP_PUSH, 64, (index << 8) + number)
+        rx_ns, _ = await ack_taken(env, peer, since, f"the ACK of set-up {index + 1}")
+        result = first_result(peer.pushes[0], rx_ns, THIRD_CWND)
+        env.model.require(result.paced and result.pace, f"set-up {index + 1}: the first result "
+                          "does not pace the connection")
+        await wait_until(env, lambda: 1 in peer.pushes, 4000, "the first paced push", step=1)
+        due = peer.pushes[1].offer_ns + result.pace
+        cocotb.log.info("set-up %d at %d ns from the first: ACK received %d ns after the T1 of "
+                        "push 0, interval %d ns, push 1 offered %d ns after the ACK, pacing time "
+                        "of push 2 %d ns from the first set-up", index + 1,
+                        setup_ns - first_setup_ns, since_t1(rx_ns, peer.pushes[0]), result.pace,
+                        peer.pushes[1].offer_ns - rx_ns, due - first_setup_ns)
+        if index < 2:
+            old_dues.append(due)
+    env.model.require(setup_ns - first_setup_ns < HORIZON_NS, f"third set-up "
+                      f"{setup_ns - first_setup_ns} ns after the first, expected one within the "
+                      "calendar's horizon")
+
+    # Check push 2 of the third set-up against its pacing time
+    await wait_until(env, lambda: 2 in peer.pushes, 40_000, "push 2 of the third set-up")
+    packet = peer.pushes[2]
+    late = packet.offer_ns - due
+    cocotb.log.info("third set-up: push 2 offered %d ns after its pacing time, %s ns from the "
+                    "old pacing times", late, [packet.offer_ns - old for old in old_dues])
+    env.model.check(late >= -OFFER_SLACK_NS, f"push 2 of the third set-up left {-late} ns before "
+                    "its pacing time")
+    env.model.check(late <= PACING_LATE_NS, f"push 2 of the third set-up left {late} ns after its "
+                    f"pacing time, {[packet.offer_ns - old for old in old_dues]} ns from the "
+                    f"pacing times of the earlier set-ups, expected within {PACING_LATE_NS} ns")
+    peer.acknowledge(3, packet.header.t1)
+    await finish(env, peer)
+
+
 # Pytest entries, one build of the single instance for this module
 
 # Known issues: these fail on the design as it stands
@@ -1721,6 +1785,8 @@ KNOWN_ISSUES = {
         "10 leaves before that of RSN 9 once the result clears pacing",
     "test_paced_release_order_random": "six of eight connections send pushes or pull requests out "
         "of RSN order once their results clear pacing",
+    "test_pacing_third_setup_on_time": "push 2 of the third set-up leaves 14,304 ns after its "
+        "pacing time, 86 ns before the pacing time of the first set-up",
 }
 
 
@@ -1747,6 +1813,7 @@ TESTS = [known(name) for name in [
     "test_paced_t1_after_stall",
     "test_paced_release_order_after_result",
     "test_paced_release_order_random",
+    "test_pacing_third_setup_on_time",
 ]]
 
 
