@@ -1492,9 +1492,11 @@ async def test_paced_t1_after_stall(dut):
                         since_t1(rx_ns, peer.pushes[0]), pace, peer.pushes[1].offer_ns - rx_ns)
 
         # Stall the stream over the pacing time of push 2
-        await wait_ns(env, due - STALL_LEAD_NS)
+        stall_start = due - STALL_LEAD_NS
+        stall_end = stall_start + stall_ns
+        await wait_ns(env, stall_start)
         hold_transmit(env, True)
-        await wait_ns(env, due - STALL_LEAD_NS + stall_ns)
+        await wait_ns(env, stall_end)
         hold_transmit(env, False)
         await wait_until(env, lambda: len(peer.pushes) == STALL_PUSHES, 20_000,
                          f"the pushes of connection {conn}")
@@ -1509,6 +1511,10 @@ async def test_paced_t1_after_stall(dut):
                             "time, T1 %d ns from it", conn, stall_ns, psn, late, shift)
             env.model.check(late >= -OFFER_SLACK_NS, f"connection {conn}, stall {stall_ns} ns: "
                             f"push {psn} offered {-late} ns before its pacing time")
+            env.model.check(stall_start <= due <= stall_end or late <= PACING_LATE_NS,
+                            f"connection {conn}, stall {stall_ns} ns: push {psn} offered {late} "
+                            f"ns after its pacing time, {due - stall_end} ns after the stall, "
+                            f"expected within {PACING_LATE_NS} ns")
             env.model.check(shift >= -OFFER_SLACK_NS, f"connection {conn}, stall {stall_ns} ns: "
                             f"push {psn} carries a T1 {-shift} ns before its pacing time, one "
                             f"interval of {pace} ns after push {psn - 1} was offered")
