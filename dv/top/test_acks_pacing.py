@@ -1377,10 +1377,14 @@ def t1_shift(packet, due_ns):
 
 
 def paced_t1_shifts(flows, pace):
-    """T1 less pacing time of every paced push after the first paced one, by connection and PSN."""
+    """T1 less pacing time of every paced push after the first paced one, by connection and PSN.
+
+    Push 1 can leave under the set-up window before the first rate result is in, and push 2 is
+    then the first paced push, which may leave at once. The pushes from 3 on are checked.
+    """
     shifts = []
     for flow in flows.values():
-        for psn in range(2, len(flow.pushes)):
+        for psn in range(3, len(flow.pushes)):
             due = flow.pushes[psn - 1].offer_ns + pace
             shifts.append((flow.conn, psn, t1_shift(flow.pushes[psn], due)))
     return shifts
@@ -1478,12 +1482,16 @@ async def test_paced_t1_after_stall(dut):
         since = len(peer.acks)
         peer.on_push = lambda packet, peer=peer: (peer.acknowledge_at(packet, STALL_RTT_NS)
                                                   if packet.header.psn == 0 else None)
-        for number in range(STALL_PUSHES):
-            env.initiator("u").add(conn, lay.OP_PUSH, 64, (conn << 8) + number)
+        env.initiator("u").add(conn, lay.OP_PUSH, 64, conn << 8)
         rx_ns, _ = await ack_taken(env, peer, since, f"the ACK of push 0 of connection {conn}")
         result = first_result(peer.pushes[0], rx_ns, STALL_CWND)
         env.model.require(result.paced and result.pace, f"connection {conn}: the first result "
                           "does not pace the connection")
+
+        # Queue the later pushes once the rate result is in, so push 1 is the first paced push
+        await ClockCycles(env.dut.clk, ACK_DECISION_CYCLES)
+        for number in range(1, STALL_PUSHES):
+            env.initiator("u").add(conn, lay.OP_PUSH, 64, (conn << 8) + number)
         await wait_until(env, lambda: 1 in peer.pushes, 4000, "the first paced push", step=1)
         pace = result.pace
         due = peer.pushes[1].offer_ns + pace
@@ -1740,16 +1748,18 @@ async def test_pacing_third_setup_on_time(dut):
             await connect(env, conn, peer_id, False, cwnd=THIRD_CWND, **ORDER_TARGETS)
             setup_ns = env.loop.now_ns()
 
-        # Pace the connection by the ACK of push 0, and let push 1 leave
+        # Pace the connection by the ACK of push 0, then queue pushes 1 and 2
         since = len(peer.acks)
         peer.on_push = lambda packet, rtt_ns=rtt_ns: (peer.acknowledge_at(packet, rtt_ns)
                                                       if packet.header.psn == 0 else None)
-        for number in range(3):
-            env.initiator("u").add(conn, lay.OP_PUSH, 64, (index << 8) + number)
+        env.initiator("u").add(conn, lay.OP_PUSH, 64, index << 8)
         rx_ns, _ = await ack_taken(env, peer, since, f"the ACK of set-up {index + 1}")
         result = first_result(peer.pushes[0], rx_ns, THIRD_CWND)
         env.model.require(result.paced and result.pace, f"set-up {index + 1}: the first result "
                           "does not pace the connection")
+        await ClockCycles(env.dut.clk, ACK_DECISION_CYCLES)
+        for number in range(1, 3):
+            env.initiator("u").add(conn, lay.OP_PUSH, 64, (index << 8) + number)
         await wait_until(env, lambda: 1 in peer.pushes, 4000, "the first paced push", step=1)
         due = peer.pushes[1].offer_ns + result.pace
         cocotb.log.info("set-up %d at %d ns from the first: ACK received %d ns after the T1 of "
@@ -1782,8 +1792,8 @@ async def test_pacing_third_setup_on_time(dut):
 
 # Known issues: these fail on the design as it stands
 KNOWN_ISSUES = {
-    "test_paced_t1_at_load": "124 of 896 paced pushes (13.8 %) carry a T1 before their pacing "
-        "time, up to 679 ns before it",
+    "test_paced_t1_at_load": "112 of 832 paced pushes (13.5 %) carry a T1 before their pacing "
+        "time, up to 40 ns before it",
     "test_paced_t1_after_stall": "the push whose pacing time follows a push held up by a stall "
         "of 4,140 to 5,655 ns carries the previous T1 plus the interval, 2,063 to 3,574 ns before "
         "its pacing time",
@@ -1791,8 +1801,8 @@ KNOWN_ISSUES = {
         "10 leaves before that of RSN 9 once the result clears pacing",
     "test_paced_release_order_random": "six of eight connections send pushes or pull requests out "
         "of RSN order once their results clear pacing",
-    "test_pacing_third_setup_on_time": "push 2 of the third set-up leaves 14,304 ns after its "
-        "pacing time, 86 ns before the pacing time of the first set-up",
+    "test_pacing_third_setup_on_time": "push 2 of the third set-up leaves 14,217 ns after its "
+        "pacing time, 93 ns before the pacing time of the first set-up",
 }
 
 
