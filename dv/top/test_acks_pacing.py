@@ -1,6 +1,7 @@
 """ACK building and pacing time at the top level"""
 
 import math
+import random
 import sys
 import warnings
 from collections import deque
@@ -179,13 +180,17 @@ class ScriptPeer(Peer):
         self.env.feed.inject(packet, loop.cycle if at is None else at)
         return packet
 
-    def acknowledge_at(self, packet, rtt_ns):
-        """Acknowledge a push of the block so that the ACK is received rtt_ns after its T1."""
+    def acknowledge_at(self, packet, rtt_ns, upto=None):
+        """Acknowledge a push of the block so that the ACK is received rtt_ns after its T1.
+
+        The ACK reports the PSNs below upto, or up to the push when upto is not given.
+        """
         loop = self.env.loop
         wait = (packet.header.t1 + rtt_ns - loop.now_ns() + lay.TIME_HALF) % lay.TIME_MOD
         wait -= lay.TIME_HALF
         due = loop.cycle + max(1, math.ceil(wait / CYCLE_NS))
-        return self.acknowledge(packet.header.psn + 1, packet.header.t1, due)
+        upto = packet.header.psn + 1 if upto is None else upto
+        return self.acknowledge(upto, packet.header.t1, due)
 
     def close(self):
         """The peer's own transactions end with the block's answers, which the test saw."""
@@ -1308,10 +1313,9 @@ async def paced_round(env, peer, conns, pace, pushes, round_index, late):
         env.model.tear_down("u", conn)
 
 
-@cocotb.test(timeout_time=200, timeout_unit="ms")
-async def test_pacing_lateness_at_load(dut):
-    """Paced pushes at 90 % load leave within 64 ns of their pacing time, none early."""
-    seed = 3105
+async def load_start(dut, seed):
+    """Start the block for the load tests; returns the environment, the peer, the interval that
+    the ACKs give and the pushes of each connection per round."""
     env = Environment(dut, CFG, seed, pair=False)
     await env.start()
     bus = env.regs["u"]
@@ -1334,6 +1338,14 @@ async def test_pacing_lateness_at_load(dut):
     cocotb.log.info("RTT %d ns, interval %d ns, %d connections offer %.3f pushes per cycle, %d "
                     "pushes each per round", LOAD_RTT_NS, pace, LOAD_CONNS,
                     LOAD_CONNS / pace * CYCLE_NS, pushes)
+    return env, peer, pace, pushes
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_pacing_lateness_at_load(dut):
+    """Paced pushes at 90 % load leave within 64 ns of their pacing time, none early."""
+    seed = 3105
+    env, peer, pace, pushes = await load_start(dut, seed)
 
     # Measure over rounds of new connections
     late = []
@@ -1356,10 +1368,442 @@ async def test_pacing_lateness_at_load(dut):
     cocotb.log.info("end checks done: %s", env.progress_line())
 
 
+# T1 of paced pushes at load
+
+
+def t1_shift(packet, due_ns):
+    """T1 of a packet less a pacing time, in serial order."""
+    return (packet.header.t1 - due_ns + lay.TIME_HALF) % lay.TIME_MOD - lay.TIME_HALF
+
+
+def paced_t1_shifts(flows, pace):
+    """T1 less pacing time of every paced push after the first paced one, by connection and PSN.
+
+    Push 1 can leave under the set-up window before the first rate result is in, and push 2 is
+    then the first paced push, which may leave at once. The pushes from 3 on are checked.
+    """
+    shifts = []
+    for flow in flows.values():
+        for psn in range(3, len(flow.pushes)):
+            due = flow.pushes[psn - 1].offer_ns + pace
+            shifts.append((flow.conn, psn, t1_shift(flow.pushes[psn], due)))
+    return shifts
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_paced_t1_at_load(dut):
+    """No paced push at 90 % load carries a T1 before its pacing time."""
+    seed = 3125
+    env, peer, pace, pushes = await load_start(dut, seed)
+    late = []
+    conns = env.rng.sample(range(CFG.conns), LOAD_CONNS)
+    await paced_round(env, peer, conns, pace, pushes, 0, late)
+    shifts = paced_t1_shifts(peer.flows, pace)
+
+    # Report the T1 of every paced push against its pacing time
+    early = [(conn, psn, shift) for conn, psn, shift in shifts if shift < -OFFER_SLACK_NS]
+    cocotb.log.info("T1 less pacing time of %d paced pushes, ns: %s", len(shifts),
+                    spread([shift for _, _, shift in shifts]))
+    share = 100 * len(early) / max(1, len(shifts))
+    cocotb.log.info("%d of %d paced pushes (%.1f %%) carry a T1 before their pacing time, the "
+                    "earliest %d ns", len(early), len(shifts), share,
+                    -min((shift for _, _, shift in shifts), default=0))
+    for conn, psn, shift in early[:8]:
+        cocotb.log.info("connection %d, push %d: T1 %d ns before its pacing time", conn, psn,
+                        -shift)
+    env.model.require(shifts, "no paced push was sent")
+    env.model.check(not early, f"{len(early)} of {len(shifts)} paced pushes at 90 % load carry a "
+                    f"T1 before their pacing time, the earliest "
+                    f"{-min(shift for _, _, shift in early) if early else 0} ns, expected none")
+    await env.wait_quiet()
+    env.model.final_check()
+    await env.check_counters("u", clean=True)
+    env.model.assert_clean()
+    cocotb.log.info("end checks done: %s", env.progress_line())
+
+
+# T1 of a paced push after a stalled stream
+
+QUIET_TIMERS = dict(rto_min=LOAD_TIMER_NS, probe_min=LOAD_TIMER_NS,
+                    lost_nack_timeout=LOAD_TIMER_NS, reorder_window=LOAD_TIMER_NS)
+STALL_CWND = ONE_PACKET // 2
+STALL_RTT_NS = 1010
+STALL_PUSHES = 5
+STALLS_NS = (4140, 4645, 5150, 5655)
+
+# The stall starts this long before the pacing time of the second paced push
+STALL_LEAD_NS = 60
+
+
+async def add_peer(env, conn, peer_id, cwnd, fabric=DEFAULT_TARGET, endpoint=DEFAULT_TARGET):
+    """Set up one more unordered connection of u, whose far end the test plays."""
+    env.model.set_up("peer", peer_id, conn, False, "u")
+    await connect(env, conn, peer_id, False, cwnd=cwnd, fabric=fabric, endpoint=endpoint)
+    return ScriptPeer(env, conn, peer_id)
+
+
+async def ack_taken(env, peer, since, text):
+    """Wait until the block has taken an ACK of the peer's connection that arrived after the
+    first since; returns its receive time and cycle."""
+    def found():
+        return [(rx_ns, cycle) for ack, rx_ns, cycle in peer.acks[since:]
+                if ack.header.dst_conn == peer.conn]
+
+    await wait_until(env, found, 4000, text, step=1)
+    return found()[0]
+
+
+def since_t1(rx_ns, packet):
+    return (rx_ns - packet.header.t1) % lay.TIME_MOD
+
+
+async def wait_completed(env, conn, text, limit_cycles=40_000):
+    await wait_until(env, lambda: not [t for t in env.model.open_transactions()
+                                       if t.inst == "u" and t.conn == conn], limit_cycles,
+                     text, step=100)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_paced_t1_after_stall(dut):
+    """A paced push whose pacing time follows a push held up by a stalled stream carries that
+    pacing time as its T1."""
+    targets = dict(fabric=LOAD_TARGET, endpoint=LOAD_TARGET)
+    env = peer = None
+    for index, stall_ns in enumerate(STALLS_NS):
+        conn, peer_id = 90 + index, 0x360 + index
+        if env is None:
+            env, peer = await start(dut, 3121, conn, peer_id, cwnd=STALL_CWND,
+                                    params=dict(STILL, **QUIET_TIMERS), **targets)
+            OfferWatch(env)
+        else:
+            peer = await add_peer(env, conn, peer_id, STALL_CWND, **targets)
+
+        # Pace the connection by the ACK of push 0
+        since = len(peer.acks)
+        peer.on_push = lambda packet, peer=peer: (peer.acknowledge_at(packet, STALL_RTT_NS)
+                                                  if packet.header.psn == 0 else None)
+        env.initiator("u").add(conn, lay.OP_PUSH, 64, conn << 8)
+        rx_ns, _ = await ack_taken(env, peer, since, f"the ACK of push 0 of connection {conn}")
+        result = first_result(peer.pushes[0], rx_ns, STALL_CWND)
+        env.model.require(result.paced and result.pace, f"connection {conn}: the first result "
+                          "does not pace the connection")
+
+        # Queue the later pushes once the rate result is in, so push 1 is the first paced push
+        await ClockCycles(env.dut.clk, ACK_DECISION_CYCLES)
+        for number in range(1, STALL_PUSHES):
+            env.initiator("u").add(conn, lay.OP_PUSH, 64, (conn << 8) + number)
+        await wait_until(env, lambda: 1 in peer.pushes, 4000, "the first paced push", step=1)
+        pace = result.pace
+        due = peer.pushes[1].offer_ns + pace
+        cocotb.log.info("connection %d: ACK received %d ns after the T1 of push 0, interval %d ns, "
+                        "push 1 offered %d ns after the ACK", conn,
+                        since_t1(rx_ns, peer.pushes[0]), pace, peer.pushes[1].offer_ns - rx_ns)
+
+        # Stall the stream over the pacing time of push 2
+        stall_start = due - STALL_LEAD_NS
+        stall_end = stall_start + stall_ns
+        await wait_ns(env, stall_start)
+        hold_transmit(env, True)
+        await wait_ns(env, stall_end)
+        hold_transmit(env, False)
+        await wait_until(env, lambda: len(peer.pushes) == STALL_PUSHES, 20_000,
+                         f"the pushes of connection {conn}")
+
+        # Check each paced push against its pacing time
+        for psn in range(2, STALL_PUSHES):
+            packet = peer.pushes[psn]
+            due = peer.pushes[psn - 1].offer_ns + pace
+            late = packet.offer_ns - due
+            shift = t1_shift(packet, due)
+            cocotb.log.info("connection %d, stall %d ns, push %d: offered %d ns after its pacing "
+                            "time, T1 %d ns from it", conn, stall_ns, psn, late, shift)
+            env.model.check(late >= -OFFER_SLACK_NS, f"connection {conn}, stall {stall_ns} ns: "
+                            f"push {psn} offered {-late} ns before its pacing time")
+            env.model.check(stall_start <= due <= stall_end or late <= PACING_LATE_NS,
+                            f"connection {conn}, stall {stall_ns} ns: push {psn} offered {late} "
+                            f"ns after its pacing time, {due - stall_end} ns after the stall, "
+                            f"expected within {PACING_LATE_NS} ns")
+            env.model.check(shift >= -OFFER_SLACK_NS, f"connection {conn}, stall {stall_ns} ns: "
+                            f"push {psn} carries a T1 {-shift} ns before its pacing time, one "
+                            f"interval of {pace} ns after push {psn - 1} was offered")
+
+        # Acknowledge every push
+        last = peer.pushes[STALL_PUSHES - 1]
+        peer.acknowledge(STALL_PUSHES, last.header.t1)
+        await wait_completed(env, conn, f"the completions of connection {conn}")
+    await finish(env, peer)
+
+
+# Release order after a result clears pacing
+
+ORDER_CWND = ONE_PACKET // 64
+ORDER_INCREASE = 65_535
+ORDER_PARAMS = dict(rue_cwnd_min=ORDER_CWND, rue_increase=32_768 << 16 | ORDER_INCREASE,
+                    rue_gain=0, **QUIET_TIMERS)
+ORDER_RUE = rue_ref.Params(cwnd_min=ORDER_CWND, additive_increase=ORDER_INCREASE, fabric_gain=0,
+                           endpoint_gain=0)
+ORDER_TARGETS = dict(fabric=LOAD_TARGET, endpoint=LOAD_TARGET)
+PULL_LENGTH = 512
+
+
+def order_result(packet, rx_ns, acked, state=None):
+    """The rate result of an ACK that echoes a packet's T1, from the rate-update rules."""
+    if state is None:
+        state = rue_ref.State(ORDER_CWND, ORDER_CWND, 0, 0, LOAD_TARGET, LOAD_TARGET)
+    event = rue_ref.Event(rue_ref.ACK, acked, packet.header.t1, rx_ns % lay.TIME_MOD, 0, state)
+    return rue_ref.update(ORDER_RUE, event)
+
+
+def first_copies(env, conn, since):
+    """First copies of the pushes and pull requests of a connection since a point, in the order
+    they went on the stream."""
+    seen = set()
+    packets = []
+    for packet in env.transmitted["u"][since:]:
+        h = packet.header
+        if packet.ptype not in (lay.PT_PUSH, lay.PT_PULL_REQ) or h.src_conn != conn:
+            continue
+        if (packet.ptype, h.psn) not in seen:
+            seen.add((packet.ptype, h.psn))
+            packets.append(packet)
+    return packets
+
+
+async def release_after_clear(env, peer, rtt_ns, ops, clear_cycles):
+    """Pace a connection by a BACK that reports nothing, queue requests behind its first paced
+    push, then clear pacing by a BACK of both pushes. Returns the old pacing time and the first
+    copies of the queued requests in the order they left."""
+    conn = peer.conn
+    initiator = env.initiator("u")
+
+    # Send push 0 and pace the connection by a BACK with unchanged bases
+    since = len(peer.acks)
+    initiator.add(conn, lay.OP_PUSH, 64, conn << 8)
+    await wait_until(env, lambda: 0 in peer.pushes, 4000, f"push 0 of connection {conn}", step=1)
+    lead = peer.pushes[0]
+    peer.acknowledge_at(lead, rtt_ns, upto=0)
+    rx_ns, _ = await ack_taken(env, peer, since, f"the first BACK of connection {conn}")
+    paced = order_result(lead, rx_ns, 0)
+    env.model.require(paced.paced and paced.pace, f"connection {conn}: the first BACK does not "
+                      "pace the connection")
+    await ClockCycles(env.dut.clk, ACK_DECISION_CYCLES)
+
+    # Send push 1 as the first paced packet
+    initiator.add(conn, lay.OP_PUSH, 64, (conn << 8) + 1)
+    await wait_until(env, lambda: 1 in peer.pushes, 4000, f"push 1 of connection {conn}", step=1)
+    first = peer.pushes[1]
+    old_due = first.offer_ns + paced.pace
+    cocotb.log.info("connection %d: BACK received %d ns after the T1 of push 0, interval %d ns, "
+                    "push 1 offered %d ns after the BACK", conn, since_t1(rx_ns, lead), paced.pace,
+                    first.offer_ns - rx_ns)
+
+    # Queue the other requests behind push 1
+    since_tx = len(env.transmitted["u"])
+    for index, op in enumerate(ops):
+        initiator.add(conn, op, 64 if op == lay.OP_PUSH else PULL_LENGTH, (conn << 8) + 2 + index)
+    await ClockCycles(env.dut.clk, clear_cycles)
+
+    # Report both pushes received and acknowledged, which clears pacing
+    since = len(peer.acks)
+    peer.acknowledge(2, first.header.t1)
+    rx_ns, _ = await ack_taken(env, peer, since, f"the second BACK of connection {conn}")
+    cleared = order_result(first, rx_ns, 2, paced.state)
+    env.model.require(not cleared.paced, f"connection {conn}: the second BACK keeps the "
+                      "connection paced")
+    env.model.require(rx_ns < old_due, f"connection {conn}: the second BACK was received "
+                      f"{rx_ns - old_due} ns after the old pacing time")
+    cocotb.log.info("connection %d: BACK of both pushes received %d ns before the old pacing "
+                    "time, window %d/65536 packets", conn, old_due - rx_ns, cleared.cwnd)
+
+    # Wait for every queued request to leave
+    await wait_until(env, lambda: len(first_copies(env, conn, since_tx)) == len(ops), 40_000,
+                     f"the queued requests of connection {conn}")
+    return old_due, first_copies(env, conn, since_tx)
+
+
+def check_release(env, conn, old_due, packets):
+    """Check that each window left in RSN order and nothing before the old pacing time."""
+    for packet in packets:
+        h = packet.header
+        cocotb.log.info("connection %d: %s PSN %d RSN %d offered %d ns from the old pacing time, "
+                        "T1 %d ns from it", conn, lay.PACKET_NAMES[packet.ptype], h.psn, h.rsn,
+                        packet.offer_ns - old_due, t1_shift(packet, old_due))
+    for ptype in (lay.PT_PUSH, lay.PT_PULL_REQ):
+        rsns = [p.header.rsn for p in packets if p.ptype == ptype]
+        env.model.check(rsns == sorted(rsns), f"connection {conn}: {lay.PACKET_NAMES[ptype]} "
+                        f"RSNs in the order they left {rsns}, expected RSN order")
+    early = [(lay.PACKET_NAMES[p.ptype], p.header.rsn, old_due - p.offer_ns) for p in packets
+             if p.offer_ns < old_due - OFFER_SLACK_NS]
+    env.model.check(not early, f"connection {conn}: (type, RSN, ns) left before the old pacing "
+                    f"time {early}")
+
+
+async def complete_requests(env, peer):
+    """Acknowledge every push and pull request of a connection and send the pull data."""
+    conn = peer.conn
+    requests = [p for p in first_copies(env, conn, 0) if p.ptype == lay.PT_PULL_REQ]
+    last = peer.pushes[max(peer.pushes)]
+    peer.req_base = len(requests)
+    peer.acknowledge(len(peer.pushes), last.header.t1)
+    for request in requests:
+        h = request.header
+        pull = env.model.initiator_txn("u", conn, h.rsn)
+        pull.deliveries.append(Delivery(env.loop.cycle, env.loop.now_ns(), 0, 0, 0, h.psn))
+        pull.expected = (lay.ST_SUCCESS, 0, PULL_LENGTH)
+        env.feed.inject(peer.header(lay.PT_PULL_DATA, psn=peer.tx_data_psn, rsn=h.rsn,
+                                    itt_idx=h.itt_idx, length=PULL_LENGTH,
+                                    handle=env.rng.getrandbits(48)))
+        peer.tx_data_psn += 1
+    await wait_completed(env, conn, f"the completions of connection {conn}")
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_paced_release_order_after_result(dut):
+    """Requests queued behind a paced push leave each window in RSN order, and none before the
+    old pacing time, after a result clears pacing."""
+    env = peer = None
+    for index, count in enumerate((6, 9, 12)):
+        conn, peer_id = 80 + index, 0x320 + index
+        if env is None:
+            env, peer = await start(dut, 3120, conn, peer_id, cwnd=ORDER_CWND, params=ORDER_PARAMS,
+                                    **ORDER_TARGETS)
+            OfferWatch(env)
+        else:
+            peer = await add_peer(env, conn, peer_id, ORDER_CWND, **ORDER_TARGETS)
+        ops = [lay.OP_PUSH, lay.OP_PULL, lay.OP_PULL] * (count // 3)
+        old_due, packets = await release_after_clear(env, peer, 200, ops, 200)
+        check_release(env, conn, old_due, packets)
+        await complete_requests(env, peer)
+    await finish(env, peer)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_paced_release_order_random(dut):
+    """Eight connections, each paced by one BACK and cleared by the next with random requests
+    queued, send each window in RSN order and nothing before the old pacing time."""
+    seed = 3122
+    conns = [(100 + index, 0x3A0 + index) for index in range(8)]
+    env, peer = await start(dut, seed, conns[0][0], conns[0][1], cwnd=ORDER_CWND,
+                            params=ORDER_PARAMS, **ORDER_TARGETS)
+    OfferWatch(env)
+    peers = {conns[0][0]: peer}
+    for conn, peer_id in conns[1:]:
+        peers[conn] = await add_peer(env, conn, peer_id, ORDER_CWND, **ORDER_TARGETS)
+
+    # Draw each connection's round trip, requests, wait before clearing and start
+    rng = random.Random(seed)
+    plans = {}
+    for conn, _ in conns:
+        ops = [rng.choice((lay.OP_PUSH, lay.OP_PULL)) for _ in range(rng.randint(6, 12))]
+        plans[conn] = SimpleNamespace(rtt_ns=rng.randint(100, 400), ops=ops,
+                                      clear_cycles=rng.randint(40, 1500),
+                                      start_cycles=rng.randint(0, 2000))
+        cocotb.log.info("connection %d: RTT %d ns, requests %s, cleared after %d cycles, start "
+                        "after %d cycles", conn, plans[conn].rtt_ns,
+                        "".join("P" if op == lay.OP_PUSH else "r" for op in ops),
+                        plans[conn].clear_cycles, plans[conn].start_cycles)
+
+    # Run every connection at once
+    outcomes = {}
+
+    async def run(conn):
+        plan = plans[conn]
+        await ClockCycles(env.dut.clk, plan.start_cycles)
+        outcomes[conn] = await release_after_clear(env, peers[conn], plan.rtt_ns, plan.ops,
+                                                   plan.clear_cycles)
+
+    tasks = [cocotb.start_soon(run(conn)) for conn, _ in conns]
+    for task in tasks:
+        await task
+    for conn, _ in conns:
+        check_release(env, conn, *outcomes[conn])
+    for conn, _ in conns:
+        await complete_requests(env, peers[conn])
+    await finish(env, peer)
+
+
+# Pacing of a third set-up within one horizon
+
+THIRD_CWND = ONE_PACKET // 64
+THIRD_RTTS_NS = (312, 312, 50)
+THIRD_PARAMS = dict(STILL, rue_cwnd_min=THIRD_CWND, **QUIET_TIMERS)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_pacing_third_setup_on_time(dut):
+    """A connection set up a third time within one calendar horizon, each set-up paced, sends its
+    second paced push at its pacing time."""
+    conn, peer_id = 110, 0x3C0
+    env, peer = await start(dut, 3123, conn, peer_id, cwnd=THIRD_CWND, params=THIRD_PARAMS,
+                            **ORDER_TARGETS)
+    OfferWatch(env)
+    first_setup_ns = env.loop.now_ns()
+    setup_ns = first_setup_ns
+    old_dues = []
+    for index, rtt_ns in enumerate(THIRD_RTTS_NS):
+        if index:
+            await ClockCycles(env.dut.clk, 200)
+            await tear_down_to_idle(env, conn)
+            peer.restart()
+            await connect(env, conn, peer_id, False, cwnd=THIRD_CWND, **ORDER_TARGETS)
+            setup_ns = env.loop.now_ns()
+
+        # Pace the connection by the ACK of push 0, then queue pushes 1 and 2
+        since = len(peer.acks)
+        peer.on_push = lambda packet, rtt_ns=rtt_ns: (peer.acknowledge_at(packet, rtt_ns)
+                                                      if packet.header.psn == 0 else None)
+        env.initiator("u").add(conn, lay.OP_PUSH, 64, index << 8)
+        rx_ns, _ = await ack_taken(env, peer, since, f"the ACK of set-up {index + 1}")
+        result = first_result(peer.pushes[0], rx_ns, THIRD_CWND)
+        env.model.require(result.paced and result.pace, f"set-up {index + 1}: the first result "
+                          "does not pace the connection")
+        await ClockCycles(env.dut.clk, ACK_DECISION_CYCLES)
+        for number in range(1, 3):
+            env.initiator("u").add(conn, lay.OP_PUSH, 64, (index << 8) + number)
+        await wait_until(env, lambda: 1 in peer.pushes, 4000, "the first paced push", step=1)
+        due = peer.pushes[1].offer_ns + result.pace
+        cocotb.log.info("set-up %d at %d ns from the first: ACK received %d ns after the T1 of "
+                        "push 0, interval %d ns, push 1 offered %d ns after the ACK, pacing time "
+                        "of push 2 %d ns from the first set-up", index + 1,
+                        setup_ns - first_setup_ns, since_t1(rx_ns, peer.pushes[0]), result.pace,
+                        peer.pushes[1].offer_ns - rx_ns, due - first_setup_ns)
+        if index < 2:
+            old_dues.append(due)
+    env.model.require(setup_ns - first_setup_ns < HORIZON_NS, f"third set-up "
+                      f"{setup_ns - first_setup_ns} ns after the first, expected one within the "
+                      "calendar's horizon")
+
+    # Check push 2 of the third set-up against its pacing time
+    await wait_until(env, lambda: 2 in peer.pushes, 40_000, "push 2 of the third set-up")
+    packet = peer.pushes[2]
+    late = packet.offer_ns - due
+    cocotb.log.info("third set-up: push 2 offered %d ns after its pacing time, %s ns from the "
+                    "old pacing times", late, [packet.offer_ns - old for old in old_dues])
+    env.model.check(late >= -OFFER_SLACK_NS, f"push 2 of the third set-up left {-late} ns before "
+                    "its pacing time")
+    env.model.check(late <= PACING_LATE_NS, f"push 2 of the third set-up left {late} ns after its "
+                    f"pacing time, {[packet.offer_ns - old for old in old_dues]} ns from the "
+                    f"pacing times of the earlier set-ups, expected within {PACING_LATE_NS} ns")
+    peer.acknowledge(3, packet.header.t1)
+    await finish(env, peer)
+
+
 # Pytest entries, one build of the single instance for this module
 
 # Known issues: these fail on the design as it stands
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_paced_t1_at_load": "112 of 832 paced pushes (13.5 %) carry a T1 before their pacing "
+        "time, up to 40 ns before it",
+    "test_paced_t1_after_stall": "the push whose pacing time follows a push held up by a stall "
+        "of 4,140 to 5,655 ns carries the previous T1 plus the interval, 2,063 to 3,574 ns before "
+        "its pacing time",
+    "test_paced_release_order_after_result": "with nine requests queued, the pull request of RSN "
+        "10 leaves before that of RSN 9 once the result clears pacing",
+    "test_paced_release_order_random": "six of eight connections send pushes or pull requests out "
+        "of RSN order once their results clear pacing",
+    "test_pacing_third_setup_on_time": "push 2 of the third set-up leaves 14,217 ns after its "
+        "pacing time, 93 ns before the pacing time of the first set-up",
+}
 
 
 def known(name):
@@ -1381,6 +1825,11 @@ TESTS = [known(name) for name in [
     "test_pacing_setup_paced_longer",
     "test_pacing_setup_burst",
     "test_pacing_lateness_at_load",
+    "test_paced_t1_at_load",
+    "test_paced_t1_after_stall",
+    "test_paced_release_order_after_result",
+    "test_paced_release_order_random",
+    "test_pacing_third_setup_on_time",
 ]]
 
 
