@@ -1801,8 +1801,6 @@ KNOWN_ISSUES = {
         "10 leaves before that of RSN 9 once the result clears pacing",
     "test_paced_release_order_random": "six of eight connections send pushes or pull requests out "
         "of RSN order once their results clear pacing",
-    "test_pacing_third_setup_on_time": "push 2 of the third set-up leaves 14,217 ns after its "
-        "pacing time, 93 ns before the pacing time of the first set-up",
 }
 
 
