@@ -145,7 +145,7 @@ marked test whose harness does not build or whose simulation crashes still fails
 | pacing rules | The calendar's link, previous-node and place RAMs have not been synthesized. A header decided while its connection's previous header still waits in the release buffer carries the previous T1 plus the interval, which is early by as much as the previous header left late. Connections paced beyond the calendar are woken by a sweep every 16.384 us, whose load was not measured. The far mark and the blocked mark of the rate table (2,048 bits each at 2,048 connections) are flops, against the rule that an indexed array over 1,024 bits sits in a RAM macro, and have not been synthesized. The far mark changes the scheduler's design and has not had a design review. |
 | tags and counters | After power-up the TTT tag RAM holds unknown values and the init sweep steps them, so a gate-level run from X would deliver unknown tags, and a netlist test that answers deliveries needs that RAM preloaded. A drop or stale-timer event that the counter carry holds back can land a few cycles after a counter clear. When the NACK list empties between a NACK query and its answer, `NK_NONE_PENDING` is sent with no ACK owed for it. A NACK that arrives while an ACK sample waits for its retriggered rate event turns the stored sample into a NACK sample, so the increase of that ACK is lost. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver, 282 of them in the last synthesis of the 256-connection build (Synthesis, Transport after grant passing, the probe and the release buffer). With those drivers disabled its worst slack is +47.64 ps, with no failing endpoint. That run left out the 2,048-connection build, which was not synthesized again. Hold, the BC corner and placed timing have not run on the transport. |
-| layout | `make pnr` passes for the timer wheel, the timer request merge, the descriptor pool, the rate-update engine, the rate port and the registers (see `syn/README.rst`), each with every net routed, no DRC violation and no negative setup or hold slack at WC or BC. The last five ran with inputs budgeted 150 ps after the clock edge, which counts the insertion delay of the launching flop's clock. The timer wheel ran with the earlier 50 ps. Even so, the descriptor pool needs 10,975 hold buffers in 18,472 cells, because its bypass register takes write data straight from the ports. The ITT and TTT pools fail in the clock-tree step, where detailed placement cannot place their hold buffers beside their 46 and 60 RAM macros (1,689 and 5,511 cells left unplaced at 20 % utilization), and the ITT pool misses setup by 349.5 ps at its bypass register. Loss recovery has not been laid out, nor have the scheduler and the context store, which stay in the list although both are over 40,000 cells. The receive processor and the transaction sublayer (about 56,400 and 57,200 standard cells) are not laid out, because they are over the 40,000 cells that a layout takes here and have no smaller build or split. |
+| layout | `make pnr` passes for the timer wheel, the timer request merge, the descriptor pool, the rate-update engine, the rate port and the registers (see `syn/README.rst`), each with every net routed, no DRC violation and no negative setup or hold slack at WC or BC. The last five ran with inputs budgeted 150 ps after the clock edge, which counts the insertion delay of the launching flop's clock. The timer wheel ran with the earlier 50 ps. Even so, the descriptor pool needs 10,975 hold buffers in 18,472 cells, because its bypass register takes write data straight from the ports. The ITT and TTT pools fail in the clock-tree step, where detailed placement cannot place their hold buffers beside their 46 and 60 RAM macros (1,689 and 5,511 cells left unplaced at 20 % utilization, and 255 of the TTT pool at a placement density of 0.40 in its second run), and the ITT pool misses setup by 349.5 ps at its bypass register. Both pools take their inputs into the bypass register and the RAM pins without a register in between. Loss recovery has not been laid out, nor have the scheduler and the context store, which stay in the list although both are over 40,000 cells. The receive processor and the transaction sublayer (about 56,400 and 57,200 standard cells) are not laid out, because they are over the 40,000 cells that a layout takes here and have no smaller build or split. |
 | netlist test | Not built. No target simulates the synthesized 256-connection netlist, so it has not passed a top-level test, and no run from X in Icarus has checked that it leaves reset with every control output known. `make netlist` is the target that will run both. |
 | timer wheel | The wheel sustains 2,816 timers in a level-1 slot and 12 in a 32 ns slot, with re-arms at about one per 4 cycles. At 2,944 in a level-1 slot the cascade falls behind (329 ns late). Its SRAM is about 0.78 Mbit against the plan's 0.6. |
 | grant order | Grants to the transmit port pass its older acquires of held connections and carry the lock slot (finding 2 of the review of the area change, `grant_passes_held` in `dv/unit/ctx_store`). The other five ports still grant in their request order, because the receive processor and the other clients take grants in slot order. The rate port acquires 6 cycles after a result arrives, a figure read from the RTL, and the gap between the wake and the transmit acquire was not measured. |
