@@ -36,6 +36,8 @@ module isz_tx_decide #(
     output isz_pkg::conn_t                               rate_read_conn,
     input  isz_tx_pkg::rate_t                            rate_read,
     input  isz_tx_pkg::pace_next_t                       pace_read,
+    output isz_pkg::conn_t                               hold_conn,
+    input  logic                                         hold_found,
     input  logic                                         res_valid,
     input  isz_tx_pkg::rate_result_t                     res,
     output logic                                         mark_valid,
@@ -266,6 +268,7 @@ module isz_tx_decide #(
 
   assign rate_read_valid = gnt_valid;
   assign rate_read_conn  = gnt_conn;
+  assign hold_conn       = gnt_conn;
   assign fresh_rate      = res_valid && res.conn == slot_conn[loading_index] ? res.rate : rate_read;
   assign taken_ctx       = take_ctx(gnt_ctx);
 
@@ -341,11 +344,15 @@ module isz_tx_decide #(
   isz_rue_pkg::cc_state_t gnt_cc;
   // verilator lint_on UNUSEDSIGNAL
   cwnd_t                  plan_setup_cwnd;
+  logic                   plan_behind;
 
   assign gnt_cc = isz_rue_pkg::cc_state_t'(gnt_ctx.cc.state);
 
+  // The connection's previous data header may still wait in the release buffer. The lock keeps
+  // a new one from entering until this event is built, so the look at the grant holds.
   always_ff @(posedge clk) begin
     if (gnt_valid) begin
+      plan_behind     <= hold_found;
       plan_ctx        <= taken_ctx;
       plan_setup_cwnd <= gnt_cc.fabric_cwnd < gnt_cc.endpoint_cwnd ? gnt_cc.fabric_cwnd :
                                                                       gnt_cc.endpoint_cwnd;
@@ -422,7 +429,8 @@ module isz_tx_decide #(
     plan.data_path    = DATA_NONE;
     plan.candidate    = CAND_NONE;
     plan.paced        = rate_current && plan_rate.paced;
-    plan.held         = plan.paced || pace_current;
+    // A send behind a header in the release buffer goes there too, so it cannot pass that header
+    plan.held         = plan.paced || pace_current || plan_behind;
     plan.release_time = pace_current ? plan_pace.due : now_low;
     plan.interval     = plan.paced ? plan_rate.interval : '0;
     plan.distant      = pace_hold ? pace_ahead > t1_t'(FAR_NS) : plan.interval > pace_t'(FAR_NS);
@@ -659,7 +667,8 @@ module isz_tx_decide #(
   assign build_req.ctx = build_ctx;
   assign build_req.plan = slot_plan[build_index];
 
-  // Next pacing time of a held send, early when its header leaves late
+  // Next pacing time of a held send, early when its header leaves late. The departure of the
+  // last header of the connection writes the exact time.
   assign build_pace.gen = build_ctx.ctl.gen;
   assign build_pace.due = slot_plan[build_index].release_time +
                           t1_t'(slot_plan[build_index].interval);

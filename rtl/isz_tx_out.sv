@@ -35,7 +35,9 @@ module isz_tx_out (
     output isz_pkg::t1_t                  depart_earliest,
     output logic                          depart_last,
     output isz_pkg::conn_t                gap_conn,
-    input  isz_tx_pkg::depart_t           gap
+    input  isz_tx_pkg::depart_t           gap,
+    input  isz_pkg::conn_t                hold_conn,
+    output logic                          hold_found
 );
 
   import isz_pkg::*;
@@ -104,7 +106,9 @@ module isz_tx_out (
       .depart_earliest(depart_earliest),
       .depart_last    (depart_last),
       .gap_conn       (gap_conn),
-      .gap            (gap)
+      .gap            (gap),
+      .hold_conn      (hold_conn),
+      .hold_found     (hold_found)
   );
 
   // Timer requests

@@ -17,7 +17,9 @@ module isz_tx_release (
     output isz_pkg::t1_t                            depart_earliest,
     output logic                                    depart_last,
     output isz_pkg::conn_t                          gap_conn,
-    input  isz_tx_pkg::depart_t                     gap
+    input  isz_tx_pkg::depart_t                     gap,
+    input  isz_pkg::conn_t                          hold_conn,
+    output logic                                    hold_found
 );
 
   import isz_pkg::*;
@@ -129,6 +131,15 @@ module isz_tx_release (
 
   assign pred_found = |pred_hits;
   assign insert_after_depart = depart_valid && depart_conn == paced_beat.conn;
+
+  // Tell the scheduler whether a connection still has a header here, departing and entering
+  // ones included
+  always_comb begin
+    hold_found = paced_valid && paced_beat.conn == hold_conn;
+    for (int j = 0; j < DEPTH; j++) begin
+      if (slot_valid[j] && slot_conn[j] == hold_conn) hold_found = 1'b1;
+    end
+  end
 
   // Compare entries with a time a little ahead of now
   t1_t   now_ahead;
