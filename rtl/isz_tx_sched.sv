@@ -280,6 +280,8 @@ module isz_tx_sched #(
   logic       depart_alone;
   conn_t      gap_conn;
   depart_t    gap;
+  conn_t      hold_conn;
+  logic       hold_found;
 
   isz_tx_rate_table #(
       .CFG(CFG)
@@ -366,6 +368,8 @@ module isz_tx_sched #(
       .rate_read_conn  (rate_read_conn),
       .rate_read       (rate_read),
       .pace_read       (pace_read),
+      .hold_conn       (hold_conn),
+      .hold_found      (hold_found),
       .res_valid       (res_valid && init_done),
       .res             (result),
       .mark_valid      (mark_valid),
@@ -564,7 +568,9 @@ module isz_tx_sched #(
       .depart_earliest (depart_earliest),
       .depart_last     (depart_last),
       .gap_conn        (gap_conn),
-      .gap             (gap)
+      .gap             (gap),
+      .hold_conn       (hold_conn),
+      .hold_found      (hold_found)
   );
 
 `ifndef SYNTHESIS
