@@ -55,13 +55,15 @@ module isz_tx_release (
   endfunction
 
   // Entry state. The wait time is the due time until a gap is taken, then the later of the
-  // two, or the gap alone when the due time had already passed.
+  // two, or the gap alone when the due time had already passed. An entry is marked moved when
+  // it takes the gap of a paced departure, because its pacing time and T1 are then its wait time.
   slots_t slot_valid;
   slots_t slot_picked;
   slots_t slot_behind;
   slots_t slot_followed;
   slots_t slot_gap_set;
   slots_t slot_passed;
+  slots_t slot_moved;
   slot_t  slot_pred    [DEPTH];
   conn_t  slot_conn    [DEPTH];
   wait_t  slot_wait    [DEPTH];
@@ -92,6 +94,7 @@ module isz_tx_release (
   tx_paced_t ram_rdata;
   slot_t     depart_slot;
   pace_t     depart_interval;
+  logic      depart_paced;
   slots_t    departing;
   wait_t     depart_wait;
 
@@ -110,6 +113,7 @@ module isz_tx_release (
   end
 
   assign depart_earliest = now_low + t1_t'(depart_interval);
+  assign depart_paced    = depart_interval != '0;
   assign depart_wait     = depart_earliest[WAIT_W-1:0];
   assign departing       = depart_valid ? slots_t'(1) << depart_slot : '0;
   assign depart_last     = !slot_followed[depart_slot];
@@ -259,6 +263,7 @@ module isz_tx_release (
       slot_followed <= '0;
       slot_gap_set  <= '0;
       slot_passed   <= '0;
+      slot_moved    <= '0;
     end else begin
       for (int j = 0; j < DEPTH; j++) begin
         // Leave
@@ -276,6 +281,7 @@ module isz_tx_release (
           slot_behind[j]   <= pred_found;
           slot_followed[j] <= 1'b0;
           slot_gap_set[j]  <= 1'b0;
+          slot_moved[j]    <= 1'b0;
         end
         if (insert && pred_found && pred_slot == slot_t'(j)) slot_followed[j] <= 1'b1;
 
@@ -283,8 +289,12 @@ module isz_tx_release (
         if (released[j]) begin
           slot_behind[j]  <= 1'b0;
           slot_gap_set[j] <= 1'b1;
+          slot_moved[j]   <= depart_paced;
         end
-        if (lookup_set && lookup_hold[j]) slot_gap_set[j] <= 1'b1;
+        if (lookup_set && lookup_hold[j]) begin
+          slot_gap_set[j] <= 1'b1;
+          slot_moved[j]   <= 1'b1;
+        end
 
         // Compare with now. A new entry is compared in full from its input, a looked-up entry
         // with its gap as well, and an entry freed by a departure waits a cycle for its new gap.
@@ -337,14 +347,23 @@ module isz_tx_release (
   wait_t                 out_wait      [OUT_DEPTH];
   logic  [OUT_DEPTH-1:0] out_gap_passed;
   logic  [OUT_DEPTH-1:0] out_gap_now;
+  logic  [OUT_DEPTH-1:0] out_moved;
+  t1_t                   out_t1        [OUT_DEPTH];
   logic                  pick_gap_passed;
   wait_t                 pick_wait;
+  logic                  pick_moved;
+  t1_t                   pick_t1;
   wait_t                 wait_now;
 
   assign wait_now  = now_low[WAIT_W-1:0];
   assign pick_room = !out_valid[OUT_DEPTH-1];
   assign pick_wait = slot_wait[pick_slot];
   assign pick_gap_passed = !slot_gap_set[pick_slot];
+  assign pick_moved = slot_moved[pick_slot];
+
+  // Widen the wait time of a picked entry to a full T1. It lies at or before the compare time,
+  // and less than 2^(WAIT_W-1) ns before it unless the entry waited that long for the stream.
+  assign pick_t1 = now_ahead - t1_t'(wait_t'(wait_ahead - pick_wait));
 
   always_comb begin
     for (int i = 0; i < OUT_DEPTH; i++) begin
@@ -373,18 +392,26 @@ module isz_tx_release (
       out_slot[0]       <= out_valid[1] ? out_slot[1] : pick_slot;
       out_wait[0]       <= out_valid[1] ? out_wait[1] : pick_wait;
       out_gap_passed[0] <= out_valid[1] ? out_gap_now[1] : pick_gap_passed;
+      out_moved[0]      <= out_valid[1] ? out_moved[1] : pick_moved;
+      out_t1[0]         <= out_valid[1] ? out_t1[1] : pick_t1;
       out_slot[1]       <= pick_slot;
       out_wait[1]       <= pick_wait;
       out_gap_passed[1] <= pick_gap_passed;
+      out_moved[1]      <= pick_moved;
+      out_t1[1]         <= pick_t1;
     end else if (pick) begin
       if (!out_valid[0]) begin
         out_slot[0]       <= pick_slot;
         out_wait[0]       <= pick_wait;
         out_gap_passed[0] <= pick_gap_passed;
+        out_moved[0]      <= pick_moved;
+        out_t1[0]         <= pick_t1;
       end else begin
         out_slot[1]       <= pick_slot;
         out_wait[1]       <= pick_wait;
         out_gap_passed[1] <= pick_gap_passed;
+        out_moved[1]      <= pick_moved;
+        out_t1[1]         <= pick_t1;
       end
     end
   end
@@ -399,7 +426,19 @@ module isz_tx_release (
   assign head_slot  = out_slot[0];
   assign head_ok    = t1_before_eq(ram_rdata.due, now_low) && out_gap_now[0];
   assign head_valid = out_valid[0] && head_ok;
-  assign head       = ram_rdata;
+
+  // Give a header that waited for a late departure ahead of it that departure's pacing time
+  // as its T1. The build wrote the earlier time that the decision knew.
+  hdr_data_t head_header;
+
+  always_comb begin
+    head        = ram_rdata;
+    head_header = hdr_data_t'(ram_rdata.data);
+    if (out_moved[0] && !t1_before_eq(out_t1[0], ram_rdata.due)) begin
+      head_header.t1 = out_t1[0];
+      head.data      = beat_t'(head_header);
+    end
+  end
 
   // Count entries until their departure
   always_ff @(posedge clk or negedge rst_n) begin
