@@ -69,24 +69,79 @@ module isz_tx_rate_table #(
 
   // Next pacing times. The build of a held header writes its T1 plus its interval, which is early
   // when the header before it leaves late, and the departure of the last header of a connection
-  // in the release buffer writes the exact time. A build in the cycle of a departure takes the
-  // write port, and the departing connection keeps the earlier time.
+  // in the release buffer writes the exact time.
   logic       pace_we;
   conn_t      pace_waddr;
   pace_next_t pace_wdata;
+  logic       depart_write;
+  pace_next_t depart_pace;
+
+  assign depart_write = depart_valid && depart_last;
+  assign depart_pace  = '{gen: depart_gen, due: depart_earliest};
+
+  // Keep a departure that loses the write port to a build for the next free cycle. A build or a
+  // departure of the same connection replaces it. Only a third write in one cycle, which needs
+  // builds in two cycles running, drops the kept one and leaves its connection the earlier time.
+  logic       kept_valid;
+  conn_t      kept_conn;
+  pace_next_t kept_pace;
 
   always_comb begin
-    pace_we = !rate_init_done || pace_write_valid || (depart_valid && depart_last);
-    pace_waddr = pace_write_valid ? pace_write_conn : depart_conn;
-    pace_wdata = pace_write_valid ? pace_write : pace_next_t'{
-        gen: depart_gen,
-        due: depart_earliest
-    };
+    pace_we    = 1'b1;
+    pace_waddr = depart_conn;
+    pace_wdata = depart_pace;
     if (!rate_init_done) begin
       pace_waddr = conn_t'(sweep_addr);
       pace_wdata = '0;
+    end else if (pace_write_valid) begin
+      pace_waddr = pace_write_conn;
+      pace_wdata = pace_write;
+    end else if (!depart_write) begin
+      pace_we    = kept_valid;
+      pace_waddr = kept_conn;
+      pace_wdata = kept_pace;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_valid <= 1'b0;
+    end else if (pace_write_valid && depart_write && depart_conn != pace_write_conn) begin
+      kept_valid <= 1'b1;
+    end else if (pace_write_valid) begin
+      if (kept_conn == pace_write_conn) kept_valid <= 1'b0;
+    end else if (!depart_write || kept_conn == depart_conn) begin
+      kept_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pace_write_valid && depart_write && depart_conn != pace_write_conn) begin
+      kept_conn <= depart_conn;
+      kept_pace <= depart_pace;
+    end
+  end
+
+  // Bypass a pacing time written or kept in the cycle of the read, because the RAM returns the
+  // old word
+  logic       pace_bypass;
+  pace_next_t pace_bypass_data;
+  pace_next_t ram_pace;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pace_bypass <= 1'b0;
+    end else if (read_valid) begin
+      pace_bypass <= rate_init_done && ((pace_we && pace_waddr == read_conn) ||
+                                        (kept_valid && kept_conn == read_conn));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) pace_bypass_data <= pace_we && pace_waddr == read_conn ? pace_wdata : kept_pace;
+  end
+
+  assign read_pace = pace_bypass ? pace_bypass_data : ram_pace;
 
   isz_ram_1r1w #(
       .DEPTH(CONNS),
@@ -95,7 +150,7 @@ module isz_tx_rate_table #(
       .clk  (clk),
       .re   (read_valid),
       .raddr(read_conn[ADDR_W-1:0]),
-      .rdata(read_pace),
+      .rdata(ram_pace),
       .we   (pace_we),
       .waddr(pace_waddr[ADDR_W-1:0]),
       .wdata(pace_wdata)
