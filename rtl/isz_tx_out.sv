@@ -66,7 +66,7 @@ module isz_tx_out (
   logic                      direct_take;
   logic                      release_ready;
   logic                      release_head_valid;
-  // The connection and interval of release_head are used inside the release buffer only
+  // The interval and generation of release_head are used inside the release buffer only
   // verilator lint_off UNUSEDSIGNAL
   tx_paced_t                 release_head;
   // verilator lint_on UNUSEDSIGNAL
@@ -200,6 +200,58 @@ module isz_tx_out (
     end
   end
 
+  // Note the connection of every data header in the direct queue. A connection's next header goes
+  // to the release buffer when it becomes paced, so it could pass one that waits here behind a
+  // stalled stream. No header of a connection enters the direct queue while one waits in the
+  // release buffer, so every match is older.
+  localparam int DIRECT_PTR_W = $clog2(DIRECT_SPACE);
+
+  logic     [DIRECT_SPACE-1:0] direct_data;
+  conn_t                       direct_conn   [DIRECT_SPACE];
+  logic     [DIRECT_PTR_W-1:0] direct_wr;
+  logic     [DIRECT_PTR_W-1:0] direct_rd;
+  logic                        direct_beat_first;
+  // Only the type and the source connection of direct_header are read
+  // verilator lint_off UNUSEDSIGNAL
+  hdr_data_t                   direct_header;
+  // verilator lint_on UNUSEDSIGNAL
+  logic     [DIRECT_SPACE-1:0] direct_same;
+  logic                        release_behind;
+
+  assign direct_header = hdr_data_t'(direct_beat.data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direct_data       <= '0;
+      direct_wr         <= '0;
+      direct_rd         <= '0;
+      direct_beat_first <= 1'b1;
+    end else begin
+      if (direct_pop) begin
+        direct_data[direct_rd] <= 1'b0;
+        direct_rd              <= direct_rd + 1'b1;
+      end
+      if (direct_valid) begin
+        direct_data[direct_wr] <= direct_beat_first &&
+            direct_header.ptype inside {PT_PUSH, PT_PULL_REQ, PT_PULL_DATA, PT_RESYNC};
+        direct_wr              <= direct_wr + 1'b1;
+        direct_beat_first      <= direct_beat.last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (direct_valid) direct_conn[direct_wr] <= conn_t'(direct_header.src_conn);
+  end
+
+  always_comb begin
+    for (int i = 0; i < DIRECT_SPACE; i++) begin
+      direct_same[i] = direct_data[i] && direct_conn[i] == release_head.conn;
+    end
+  end
+
+  assign release_behind = |direct_same;
+
   // Pick due paced headers first, never inside a two-beat packet
   logic     in_packet;
   logic     release_due;
@@ -213,7 +265,7 @@ module isz_tx_out (
 
   // Take a paced header only when it goes on the stream in the next cycle,
   // because its departure is counted from the pop.
-  assign release_due = release_head_valid && (!tx_tvalid || tx_tready);
+  assign release_due = release_head_valid && !release_behind && (!tx_tvalid || tx_tready);
   assign pick_release = !in_packet && release_due;
   assign out_valid = pick_release || direct_head_valid;
   assign release_pop = pick_release && out_ready;
