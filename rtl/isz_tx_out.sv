@@ -410,6 +410,67 @@ module isz_tx_out (
   ) && $stable(
       tx_tlast
   ));
+
+  // Follow the data headers of each connection and window in the order they are built, which
+  // is the order of their pushes here, and check that they go on the stream in that order.
+  // A header is named by its type, PSN, RSN and attempt, because the release buffer rewrites T1.
+  localparam int ORDER_KEYS = 2 * (1 << CONN_W);
+
+  typedef logic [$clog2(ORDER_KEYS)-1:0] order_key_t;
+  typedef logic [63:0] order_name_t;
+
+  // Each name reads a few fields of the header
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic is_data(beat_t beat);
+    hdr_data_t header;
+    header = hdr_data_t'(beat);
+    return header.ptype inside {PT_PUSH, PT_PULL_REQ, PT_PULL_DATA, PT_RESYNC};
+  endfunction
+
+  function automatic order_key_t order_key(beat_t beat);
+    hdr_data_t header;
+    header = hdr_data_t'(beat);
+    return {header.src_conn[CONN_W-1:0], header.req_window};
+  endfunction
+
+  function automatic order_name_t order_name(beat_t beat);
+    hdr_data_t header;
+    header = hdr_data_t'(beat);
+    return order_name_t'({header.ptype, header.retry, header.attempt, header.psn, header.rsn});
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  order_name_t built_order[ORDER_KEYS][$];
+  beat_t       built_beat;
+  beat_t       leave_beat;
+  logic        built_valid;
+  logic        leave_valid;
+  logic        leave_in_order;
+
+  assign built_valid = (direct_valid && push_first && is_data(direct_beat.data)) || paced_valid;
+  assign built_beat  = paced_valid ? paced_beat.data : direct_beat.data;
+  assign leave_valid = out_push && (release_pop || !in_packet) && is_data(out_beat.data);
+  assign leave_beat  = out_beat.data;
+
+  always_comb begin
+    leave_in_order = 1'b1;
+    if (leave_valid) begin
+      leave_in_order = built_order[order_key(leave_beat)].size() != 0 &&
+          built_order[order_key(leave_beat)][0] == order_name(leave_beat);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < ORDER_KEYS; k++) built_order[k].delete();
+    end else begin
+      if (leave_valid && leave_in_order) void'(built_order[order_key(leave_beat)].pop_front());
+      if (built_valid) built_order[order_key(built_beat)].push_back(order_name(built_beat));
+    end
+  end
+
+  a_connection_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) leave_in_order);
 `endif
 
 endmodule
