@@ -22,20 +22,27 @@ PACE_W = 24
 CONN_W = 11
 LATE_NS = 64
 
+# Offset of the beat data in a paced header, the identity's width there, and the offset of T1
+DATA_LSB = 64 + 32 + CONN_W + PACE_W
+IDENT_W = 28
+T1_LSB = 120
+
 
 def t1_before_eq(a, b):
     return ((b - a) % T1_MOD) < (1 << 31)
 
 
 def paced_value(ident, due, conn, interval):
-    """Pack a paced header with its identity in the beat data."""
-    return (ident << (64 + 32 + CONN_W + PACE_W) | (due % T1_MOD) << (CONN_W + PACE_W)
-            | conn << PACE_W | interval)
+    """Pack a paced header with its identity in the beat data and its due time as its T1."""
+    due %= T1_MOD
+    return ((ident | due << T1_LSB) << DATA_LSB | due << (CONN_W + PACE_W) | conn << PACE_W
+            | interval)
 
 
 def paced_fields(value):
     return {
-        "ident": value >> (64 + 32 + CONN_W + PACE_W),
+        "ident": value >> DATA_LSB & ((1 << IDENT_W) - 1),
+        "t1": value >> (DATA_LSB + T1_LSB) & (T1_MOD - 1),
         "due": value >> (CONN_W + PACE_W) & (T1_MOD - 1),
         "conn": value >> PACE_W & ((1 << CONN_W) - 1),
         "interval": value & ((1 << PACE_W) - 1),
@@ -60,6 +67,10 @@ class Bench:
         self.late = []
         self.late_of = {}
         self.order = {}
+        self.inserted_at = {}
+        self.popped_at = {}
+        self.conn_of = {}
+        self.t1_moved = 0
         self.errors = []
 
     def fail(self, message):
@@ -75,6 +86,7 @@ class Bench:
         dut.paced_beat.value = 0
         dut.head_pop.value = 0
         dut.gap.value = 0
+        dut.hold_conn.value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -98,6 +110,10 @@ class Bench:
             popped = paced_fields(int(dut.head.value))
         dut.head_pop.value = int(popped is not None)
 
+        # Ask whether a connection still has a header here
+        hold_conn = self.rng.randrange(16)
+        dut.hold_conn.value = hold_conn
+
         # Insert while a place is free, as the reservation guarantees
         insert = bool(self.pending) and int(dut.level.value) < DEPTH
         if insert:
@@ -105,6 +121,8 @@ class Bench:
             dut.paced_valid.value = 1
             dut.paced_beat.value = paced_value(ident, due, conn, interval)
             self.order.setdefault(conn, deque()).append(ident)
+            self.inserted_at[ident] = self.cycle
+            self.conn_of[ident] = conn
             self.inserted += 1
         else:
             dut.paced_valid.value = 0
@@ -113,11 +131,17 @@ class Bench:
         await ReadOnly()
         if insert and not int(dut.paced_ready.value):
             self.fail(f"cycle {self.cycle}: insert without a free place")
+        held = any(c == hold_conn and self.popped_at.get(ident, self.cycle) + 1 >= self.cycle
+                   for ident, c in self.conn_of.items())
+        if int(dut.hold_found.value) != held:
+            self.fail(f"cycle {self.cycle}: hold_found {int(dut.hold_found.value)} for conn "
+                      f"{hold_conn}, expected {int(held)}")
         conn = int(dut.gap_conn.value)
         self.next_gap = 1 << 32 | self.table[conn] if conn in self.table else 0
         if int(dut.depart_valid.value):
             self.table[int(dut.depart_conn.value)] = int(dut.depart_earliest.value)
         if popped is not None:
+            self.popped_at[popped["ident"]] = self.cycle
             self.depart(popped)
         await FallingEdge(dut.clk)
 
@@ -132,12 +156,27 @@ class Bench:
             self.fail(f"conn {conn}: header {head['ident']} left at {leave} ns, before its "
                       f"pacing time {head['due']} ns")
         start = leave - (leave - head["due"]) % T1_MOD
+        t1 = head["t1"]
+        due_t1 = start % T1_MOD
         if conn in self.last_depart:
             earliest = self.last_depart[conn] + self.sent[conn]
             if leave < earliest:
                 self.fail(f"conn {conn}: header {head['ident']} left at {leave} ns, "
                           f"{earliest - leave} ns inside the previous header's interval")
             start = max(start, earliest)
+
+            # A header still behind a paced one at its entry takes that one's pacing time as T1
+            behind = self.last_depart[conn] > int((self.inserted_at[head["ident"]] + 2) * CYCLE_NS)
+            if behind and self.sent[conn] and t1 != start % T1_MOD:
+                self.fail(f"conn {conn}: header {head['ident']} carries T1 {t1}, expected its "
+                          f"pacing time {start % T1_MOD} one interval after the header ahead")
+        if t1 not in (due_t1, start % T1_MOD):
+            self.fail(f"conn {conn}: header {head['ident']} carries T1 {t1}, neither its due "
+                      f"time {due_t1} nor its pacing time {start % T1_MOD}")
+        if not t1_before_eq(t1, leave):
+            self.fail(f"conn {conn}: header {head['ident']} carries T1 {t1} after it left at "
+                      f"{leave} ns")
+        self.t1_moved += int(t1 != due_t1)
         self.late.append(leave - start)
         self.late_of[head["ident"]] = leave - start
         self.last_depart[conn] = leave
@@ -159,8 +198,9 @@ class Bench:
         late = sorted(self.late)
         worst = late[-1] if late else None
         cocotb.log.info("%s: %d headers, lateness after the later of the pacing time and the "
-                        "interval, ns: median %s, max %s", name, len(late),
-                        late[len(late) // 2] if late else None, worst)
+                        "interval, ns: median %s, max %s; %d T1 moved to a later pacing time",
+                        name, len(late), late[len(late) // 2] if late else None, worst,
+                        self.t1_moved)
         if late_limit is not None and worst is not None and worst > late_limit:
             self.fail(f"{name}: a header left {worst} ns late, limit {late_limit} ns")
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
@@ -218,6 +258,29 @@ async def random_traffic(dut):
     bench.ready_rate = 1.0
     await bench.drain()
     bench.finish("random_traffic")
+
+
+@cocotb.test()
+async def late_ahead(dut):
+    """A header behind one that a stalled stream holds up takes that one's pacing time as T1."""
+    bench = Bench(dut, seed=16)
+    await bench.start()
+    await bench.run(4)
+
+    # Plan each header one interval after the planned time of the one ahead, as the build does
+    base = bench.now + 40
+    for index in range(4):
+        bench.add(21, base + 300 * index, 300)
+    bench.add(22, base, 0)
+    bench.add(22, base, 0)
+    bench.ready_rate = 0.0
+    await bench.run(200)
+    cocotb.log.info("late ahead: stream held for 500 ns from before the first pacing time")
+    bench.ready_rate = 1.0
+    await bench.drain()
+    if bench.t1_moved < 3:
+        bench.fail(f"late ahead: {bench.t1_moved} T1 moved, expected 3")
+    bench.finish("late_ahead")
 
 
 @cocotb.test()
