@@ -28,6 +28,9 @@ T1_MOD = 1 << 32
 MAX_HELD = 4
 PACE_W = 24
 
+# Offer times are taken once a cycle, and NIC time steps by 2 or 3 ns
+OFFER_SLACK_NS = 3
+
 
 def t1_before_eq(a, b):
     return ((b - a) % T1_MOD) < (1 << 31)
@@ -1680,9 +1683,64 @@ async def paced_gaps(dut):
             if (after - before) % T1_MOD < interval:
                 bench.fail(f"conn {conn}: packet {index + 1} has a T1 {(after - before) % T1_MOD} "
                            f"ns after the previous one, below {interval} ns")
+
+        # Each T1 is the pacing time, one interval after the previous offer, also after a stall
+        for index, (offered, t1) in enumerate(zip(times, stamps[1:])):
+            early = (offered + interval - t1) % T1_MOD
+            if early < T1_MOD // 2 and early > OFFER_SLACK_NS:
+                bench.fail(f"conn {conn}: packet {index + 1} has a T1 {early} ns before its "
+                           "pacing time")
     log(f"gap less interval at the port, ns, min and max per connection: {worst}")
     bench.check_final()
     bench.finish("paced_gaps")
+
+
+@cocotb.test()
+async def cleared_order(dut):
+    """Pushes queued behind a paced push leave in order after a result clears paced."""
+    bench = Bench(dut, seed=434)
+    await bench.start()
+    await bench.wait_init()
+    interval = 1500
+    conn, count = 6, 12
+    ctx = bench.active_ctx(conn)
+    pushes = bench.queue_itt(conn, ctx, OP_PUSH, count, bench.rng.randrange(PSN_MOD))
+    ctx["txn"]["push_q"] = bench.as_list(pushes)
+    bench.add_conn(conn, ctx)
+    bench.model.push_q[conn] = list(pushes)
+    bench.result(conn, 1, CWND_ONE // 8, interval, 1)
+    bench.model.rate[conn] = {"gen": 1, "cwnd": CWND_ONE // 8, "paced": 1}
+    await bench.run(20)
+    bench.wake(conn, 0)
+
+    # Clear paced once two pushes have left
+    for _ in range(8000):
+        if len(bench.model.offer_times[conn]) >= 2:
+            break
+        await bench.step()
+    old_due = bench.model.offer_times[conn][1] + interval
+    bench.result(conn, 1, 40 * CWND_ONE, 0, 0)
+    bench.model.rate[conn] = {"gen": 1, "cwnd": 40 * CWND_ONE, "paced": 0}
+
+    # Stall the stream over the old pacing time, so that later pushes wait with the held ones
+    while bench.now < old_due - 20:
+        await bench.step()
+    bench.tx_ready_rate = 0.0
+    await bench.run(120)
+    bench.tx_ready_rate = 1.0
+    log("paced cleared after two pushes, stream stalled 300 ns over the old pacing time")
+    await bench.settle(quiet=2000)
+    times = bench.model.offer_times[conn]
+    if len(times) != count:
+        bench.fail(f"conn {conn} sent {len(times)} of {count}")
+    early = [old_due - at for at in times[2:] if at < old_due - OFFER_SLACK_NS]
+    if early:
+        bench.fail(f"conn {conn}: {len(early)} pushes offered before the old pacing time, the "
+                   f"first {early[0]} ns early")
+    log(f"pushes after the clear offered {[at - old_due for at in times[2:]]} ns from the old "
+        "pacing time")
+    bench.check_final()
+    bench.finish("cleared_order")
 
 
 @cocotb.test()
