@@ -479,13 +479,23 @@ Transmit event (``isz_tx_sched``)
    lock. The rate table keeps the next pacing time. The build of a held header
    writes its T1 plus its interval there, and the departure of a connection's
    last header in the release buffer overwrites that with the time it was
-   offered plus its interval. A connection can therefore be decided again
-   while its previous header still waits, and the release buffer keeps the two
-   an interval apart. The T1 of such a header is the previous T1 plus the
-   interval, so it is early by as much as the previous header left late, and
-   the descriptor holds the same T1. A packet built while a pacing time is
-   pending goes through the release buffer even when the connection is no
-   longer paced.
+   offered plus its interval. A departure that loses the table's write port to
+   a build is kept in a register and written in the next free cycle, and a
+   read in the cycle of a write or while a departure is kept returns the new
+   time. A connection can therefore be decided again while its previous header
+   still waits, and the release buffer keeps the two an interval apart. Such a
+   header is built with the previous T1 plus the interval. When it takes the
+   gap of a paced departure, the release buffer writes that later pacing time
+   into its T1 field as it leaves, while its descriptor keeps the T1 of the
+   build. A packet built while a pacing time is pending goes through the
+   release buffer even when the connection is no longer paced, and so does a
+   packet built while an earlier header of its connection still waits there.
+   The decision looks up the connection in the release buffer at its grant,
+   and the lock keeps another header of the connection from entering before
+   the build. The head of the release buffer also waits while a data header
+   of its connection is still in the direct queue, which happens when a
+   connection becomes paced while the stream stalls. Headers of one
+   connection therefore leave in the order they were built.
 
    A connection whose next pacing time lies more than three quarters of the
    calendar's horizon ahead is not put in the calendar, where no wake can
