@@ -35,7 +35,9 @@ module isz_tx_out (
     output isz_pkg::t1_t                  depart_earliest,
     output logic                          depart_last,
     output isz_pkg::conn_t                gap_conn,
-    input  isz_tx_pkg::depart_t           gap
+    input  isz_tx_pkg::depart_t           gap,
+    input  isz_pkg::conn_t                hold_conn,
+    output logic                          hold_found
 );
 
   import isz_pkg::*;
@@ -64,7 +66,7 @@ module isz_tx_out (
   logic                      direct_take;
   logic                      release_ready;
   logic                      release_head_valid;
-  // The connection and interval of release_head are used inside the release buffer only
+  // The interval and generation of release_head are used inside the release buffer only
   // verilator lint_off UNUSEDSIGNAL
   tx_paced_t                 release_head;
   // verilator lint_on UNUSEDSIGNAL
@@ -104,7 +106,9 @@ module isz_tx_out (
       .depart_earliest(depart_earliest),
       .depart_last    (depart_last),
       .gap_conn       (gap_conn),
-      .gap            (gap)
+      .gap            (gap),
+      .hold_conn      (hold_conn),
+      .hold_found     (hold_found)
   );
 
   // Timer requests
@@ -196,6 +200,58 @@ module isz_tx_out (
     end
   end
 
+  // Note the connection of every data header in the direct queue. A connection's next header goes
+  // to the release buffer when it becomes paced, so it could pass one that waits here behind a
+  // stalled stream. No header of a connection enters the direct queue while one waits in the
+  // release buffer, so every match is older.
+  localparam int DIRECT_PTR_W = $clog2(DIRECT_SPACE);
+
+  logic     [DIRECT_SPACE-1:0] direct_data;
+  conn_t                       direct_conn   [DIRECT_SPACE];
+  logic     [DIRECT_PTR_W-1:0] direct_wr;
+  logic     [DIRECT_PTR_W-1:0] direct_rd;
+  logic                        direct_beat_first;
+  // Only the type and the source connection of direct_header are read
+  // verilator lint_off UNUSEDSIGNAL
+  hdr_data_t                   direct_header;
+  // verilator lint_on UNUSEDSIGNAL
+  logic     [DIRECT_SPACE-1:0] direct_same;
+  logic                        release_behind;
+
+  assign direct_header = hdr_data_t'(direct_beat.data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direct_data       <= '0;
+      direct_wr         <= '0;
+      direct_rd         <= '0;
+      direct_beat_first <= 1'b1;
+    end else begin
+      if (direct_pop) begin
+        direct_data[direct_rd] <= 1'b0;
+        direct_rd              <= direct_rd + 1'b1;
+      end
+      if (direct_valid) begin
+        direct_data[direct_wr] <= direct_beat_first &&
+            direct_header.ptype inside {PT_PUSH, PT_PULL_REQ, PT_PULL_DATA, PT_RESYNC};
+        direct_wr              <= direct_wr + 1'b1;
+        direct_beat_first      <= direct_beat.last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (direct_valid) direct_conn[direct_wr] <= conn_t'(direct_header.src_conn);
+  end
+
+  always_comb begin
+    for (int i = 0; i < DIRECT_SPACE; i++) begin
+      direct_same[i] = direct_data[i] && direct_conn[i] == release_head.conn;
+    end
+  end
+
+  assign release_behind = |direct_same;
+
   // Pick due paced headers first, never inside a two-beat packet
   logic     in_packet;
   logic     release_due;
@@ -209,7 +265,7 @@ module isz_tx_out (
 
   // Take a paced header only when it goes on the stream in the next cycle,
   // because its departure is counted from the pop.
-  assign release_due = release_head_valid && (!tx_tvalid || tx_tready);
+  assign release_due = release_head_valid && !release_behind && (!tx_tvalid || tx_tready);
   assign pick_release = !in_packet && release_due;
   assign out_valid = pick_release || direct_head_valid;
   assign release_pop = pick_release && out_ready;
@@ -354,6 +410,67 @@ module isz_tx_out (
   ) && $stable(
       tx_tlast
   ));
+
+  // Follow the data headers of each connection and window in the order they are built, which
+  // is the order of their pushes here, and check that they go on the stream in that order.
+  // A header is named by its type, PSN, RSN and attempt, because the release buffer rewrites T1.
+  localparam int ORDER_KEYS = 2 * (1 << CONN_W);
+
+  typedef logic [$clog2(ORDER_KEYS)-1:0] order_key_t;
+  typedef logic [63:0] order_name_t;
+
+  // Each name reads a few fields of the header
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic is_data(beat_t beat);
+    hdr_data_t header;
+    header = hdr_data_t'(beat);
+    return header.ptype inside {PT_PUSH, PT_PULL_REQ, PT_PULL_DATA, PT_RESYNC};
+  endfunction
+
+  function automatic order_key_t order_key(beat_t beat);
+    hdr_data_t header;
+    header = hdr_data_t'(beat);
+    return {header.src_conn[CONN_W-1:0], header.req_window};
+  endfunction
+
+  function automatic order_name_t order_name(beat_t beat);
+    hdr_data_t header;
+    header = hdr_data_t'(beat);
+    return order_name_t'({header.ptype, header.retry, header.attempt, header.psn, header.rsn});
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  order_name_t built_order[ORDER_KEYS][$];
+  beat_t       built_beat;
+  beat_t       leave_beat;
+  logic        built_valid;
+  logic        leave_valid;
+  logic        leave_in_order;
+
+  assign built_valid = (direct_valid && push_first && is_data(direct_beat.data)) || paced_valid;
+  assign built_beat  = paced_valid ? paced_beat.data : direct_beat.data;
+  assign leave_valid = out_push && (release_pop || !in_packet) && is_data(out_beat.data);
+  assign leave_beat  = out_beat.data;
+
+  always_comb begin
+    leave_in_order = 1'b1;
+    if (leave_valid) begin
+      leave_in_order = built_order[order_key(leave_beat)].size() != 0 &&
+          built_order[order_key(leave_beat)][0] == order_name(leave_beat);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < ORDER_KEYS; k++) built_order[k].delete();
+    end else begin
+      if (leave_valid && leave_in_order) void'(built_order[order_key(leave_beat)].pop_front());
+      if (built_valid) built_order[order_key(built_beat)].push_back(order_name(built_beat));
+    end
+  end
+
+  a_connection_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) leave_in_order);
 `endif
 
 endmodule
