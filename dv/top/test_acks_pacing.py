@@ -1792,15 +1792,6 @@ async def test_pacing_third_setup_on_time(dut):
 
 # Known issues: these fail on the design as it stands
 KNOWN_ISSUES = {
-    "test_paced_t1_at_load": "112 of 832 paced pushes (13.5 %) carry a T1 before their pacing "
-        "time, up to 40 ns before it",
-    "test_paced_t1_after_stall": "the push whose pacing time follows a push held up by a stall "
-        "of 4,140 to 5,655 ns carries the previous T1 plus the interval, 2,063 to 3,574 ns before "
-        "its pacing time",
-    "test_paced_release_order_after_result": "with nine requests queued, the pull request of RSN "
-        "10 leaves before that of RSN 9 once the result clears pacing",
-    "test_paced_release_order_random": "six of eight connections send pushes or pull requests out "
-        "of RSN order once their results clear pacing",
 }
 
 
