@@ -1444,6 +1444,64 @@ async def test_nack_rate_before_first_ack(dut):
     await tear_down_when_idle(env, bus, conn)
 
 
+# Burst of RNR NACKs
+
+BURST_CONNS = 32
+BURST_PUSHES = 8
+
+# Cycles in which the block took the whole burst before every RNR NACK reserved a follow-up
+# place, 0.245 NACKs a cycle
+BURST_CYCLES = 1045
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_rnr_nack_burst_rate(dut):
+    """RNR NACKs of attempt 0 for eight pushes on each of 32 connections, offered back to back
+    once all 256 pushes have left, are all taken within 1,045 cycles."""
+    env, rx = await start(dut, 6404)
+    await set_params(env, rto_min=PARAM_MAX, probe_min=PARAM_MAX, lost_nack_timeout=PARAM_MAX,
+                     reorder_window=PARAM_MAX)
+    peers = [await connect(env, 200 + index, fabric=TARGET_MAX, endpoint=TARGET_MAX)
+             for index in range(BURST_CONNS)]
+    total = BURST_CONNS * BURST_PUSHES
+    for peer in peers:
+        for _ in range(BURST_PUSHES):
+            env.initiator("u").add(peer.conn, lay.OP_PUSH, 256, env.rng.getrandbits(48))
+    await wait_until(env, lambda: all(len(sent(env, peer.conn, lay.PT_PUSH)) == BURST_PUSHES
+                                      for peer in peers), 20_000, f"all {total} pushes", step=5)
+    order = sorted(((cycle, peer, packet) for peer in peers
+                    for packet, cycle in sent(env, peer.conn, lay.PT_PUSH)),
+                   key=lambda item: item[0])
+    cocotb.log.info("%d pushes left in cycles %d to %d", total, order[0][0], order[-1][0])
+
+    # Answer every push RNR in the order they left, on consecutive beats
+    nacks = []
+    for _, peer, packet in order:
+        delivered(env, peer, packet)
+        nacks.append(nack(peer, lay.NK_RNR, packet, 0, delay=1000))
+    await wait_cycles(env, 100)
+    offered = env.loop.cycle + 2
+    for packet in nacks:
+        env.feed.inject(packet, cycle=offered)
+    last = await wait_taken(env, rx, nacks[-1], 40 * BURST_CYCLES, f"the last of {total} NACKs")
+    first = [cycle for _, p, _, cycle in rx.seen if p is nacks[0]][0]
+    cycles = last - offered + 1
+    cocotb.log.info("%d RNR NACKs offered from cycle %d, the first taken at %d, the last at %d: "
+                    "%d cycles, %.3f NACKs a cycle, against %d cycles (%.3f a cycle)", total,
+                    offered, first, last, cycles, total / cycles, BURST_CYCLES,
+                    total / BURST_CYCLES)
+    env.model.check(cycles <= BURST_CYCLES, f"{total} RNR NACKs taken in {cycles} cycles "
+                    f"({total / cycles:.3f} a cycle), expected within {BURST_CYCLES} "
+                    f"({total / BURST_CYCLES:.3f} a cycle)")
+    env.model.assert_clean()
+
+    # Tear every connection down before the retries are due
+    txns = [txn_of(env, peer, packet) for _, peer, packet in order]
+    await tear_down(env, [peer.conn for peer in peers], "RNR NACK burst")
+    await wait_completed(env, txns, "the torn-down pushes", limit_cycles=20_000)
+    await end_checks(env)
+
+
 # CIE NACK against the retransmit limit
 
 # Offsets of the NACK before the timeout resend, in cycles
@@ -2184,7 +2242,6 @@ async def test_cie_nacks_then_teardown(dut):
         await wait_completed(env, txns, f"the pushes on connection {peer.conn}")
     await end_checks(env)
 
-
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues: these fail on the design as it stands
@@ -2193,6 +2250,8 @@ KNOWN_ISSUES = {
         "cycles before the timeout resend leaves at its pacing time lets the push copy leave at "
         "that time, 9 to 28 cycles after the NACK, and the resync waits one more interval "
         "(7 of 16 leads)",
+    "test_rnr_nack_burst_rate": "256 RNR NACKs offered back to back are taken in 5,334 cycles "
+        "(0.048 a cycle), against 1,045 (0.245 a cycle)",
 }
 
 
@@ -2220,6 +2279,7 @@ TESTS = [
     "test_nack_rate_time_bit31_clear",
     "test_nack_rate_time_bit31_set",
     "test_nack_rate_before_first_ack",
+    "test_rnr_nack_burst_rate",
     "test_cie_nack_retx_limit",
     "test_cie_nack_retx_limit_7",
     "test_cie_nacks_resyncs_lost",
