@@ -2242,6 +2242,124 @@ async def test_cie_nacks_then_teardown(dut):
         await wait_completed(env, txns, f"the pushes on connection {peer.conn}")
     await end_checks(env)
 
+# CIE NACKs while lost pushes are resent
+
+DEEP_PUSHES = 24
+
+# Push named by the first CIE NACK in each round, and by the second
+DEEP_FIRST_ENDED = (18, 19, 20)
+DEEP_SECOND_ENDED = 21
+
+# Push answered RNR ahead of the CIE NACKs, and its retry delay in us
+DEEP_RNR_PUSH = 8
+DEEP_RNR_US = 200
+
+# Cycles from the EACK to the RNR NACK (2.5 us), and between the NACKs
+DEEP_NACK_CYCLES = 1000
+DEEP_NACK_GAP = 40
+
+# Cycles after the EACK in which the resends are watched, about 40 us
+DEEP_WATCH_CYCLES = 16_000
+
+# Cycles after a NACK in which a paced header built before it may still leave, 128 ns
+PACED_HEADER_CYCLES = 52
+
+
+def late_copies(env, conn, psn, taken):
+    """Copies of a PSN that left later than a header built before the NACK may leave.
+
+    Cycles in which the stream carried another packet are not counted.
+    """
+    late = []
+    for packet, cycle in sent(env, conn, lay.PT_PUSH, psn, after=taken):
+        others = sum(1 for name, p, c in env.tx_watch.sent if taken < c < cycle)
+        if cycle - taken - others > PACED_HEADER_CYCLES:
+            late.append((packet.header.attempt, cycle - taken))
+    return late
+
+
+async def ended_during_resends(env, rx, conn, first_ended):
+    """Lose pushes 1 to 22 of 24 and cut the window to half a packet, then send an RNR NACK
+    for push 8 and CIE NACKs for two later pushes while the resends run."""
+    text = f"connection {conn}, CIE NACKs for pushes {first_ended} and {DEEP_SECOND_ENDED}"
+    peer = await connect(env, conn, fabric=1, endpoint=TARGET_MAX)
+    pushes = await push(env, peer, DEEP_PUSHES, length=11)
+    copies = [packet for packet, _ in pushes]
+    head, newest = copies[0], copies[-1]
+    base = head.header.psn
+    for packet in (head, newest):
+        delivered(env, peer, packet)
+
+    # Report the first push and the newest received, 500 ns after the newest left
+    while since(env.loop.now_ns() % lay.TIME_MOD, newest.header.t1) < 500:
+        await wait_cycles(env, 1)
+    _, reported = await deliver(env, rx, [ack(peer, base + 1, base, newest.header.t1,
+                                              rcv_bitmap=1 << (DEEP_PUSHES - 2))],
+                                f"{text}: EACK with rcv_base {base + 1}, ack_base {base} and the "
+                                f"bit of push {DEEP_PUSHES - 1}, echoing it")
+
+    # RNR NACK for one push, then CIE NACKs for two later ones
+    waiting, first, second = (copies[DEEP_RNR_PUSH], copies[first_ended],
+                              copies[DEEP_SECOND_ENDED])
+    for packet in (waiting, first, second):
+        delivered(env, peer, packet)
+    txn_of(env, peer, first).expected = (lay.ST_CIE, 77, 11)
+    txn_of(env, peer, second).expected = (lay.ST_CIE, 78, 11)
+    nacks = [nack(peer, lay.NK_RNR, waiting, 0, delay=DEEP_RNR_US),
+             nack(peer, lay.NK_CIE, first, 0, code=77),
+             nack(peer, lay.NK_CIE, second, 0, code=78)]
+    for index, packet in enumerate(nacks):
+        env.feed.inject(packet, cycle=reported + DEEP_NACK_CYCLES + index * DEEP_NACK_GAP)
+    taken = [await wait_taken(env, rx, packet, DEEP_NACK_CYCLES + 400, f"{text}: NACK {index}")
+             for index, packet in enumerate(nacks)]
+    cocotb.log.info("%s: NACKs taken %s cycles after the EACK", text,
+                    [cycle - reported for cycle in taken])
+
+    # Watch the resends until the last lost push is resent
+    last_lost = copies[DEEP_PUSHES - 2].header.psn
+    while (len(sent(env, conn, lay.PT_PUSH, last_lost)) < 2
+           and env.loop.cycle - reported < DEEP_WATCH_CYCLES):
+        await wait_cycles(env, 50)
+    await wait_cycles(env, 800)
+    resends = [(p.header.psn - base, p.header.attempt, c - taken[1])
+               for p, c in sent(env, conn, lay.PT_PUSH, after=reported)]
+    cocotb.log.info("%s: pushes sent after the EACK (push, attempt, cycles after the first CIE "
+                    "NACK) %s", text, resends)
+    cocotb.log.info("%s: resyncs (push, cycles after the first CIE NACK) %s", text,
+                    [(p.header.psn - base, c - taken[1]) for p, c in sent(env, conn,
+                                                                          lay.PT_RESYNC)])
+    for packet, cycle, index in ((first, taken[1], first_ended),
+                                 (second, taken[2], DEEP_SECOND_ENDED)):
+        late = late_copies(env, conn, packet.header.psn, cycle)
+        env.model.check(not late, f"{text}: push {index} (PSN {packet.header.psn}) copies "
+                        f"(attempt, cycles after its NACK) {late}, expected none after a header "
+                        f"built before the NACK")
+
+    # Tear the connection down before the retry is due
+    txns = [txn_of(env, peer, packet) for packet in copies]
+    await tear_down(env, [conn], text)
+    await wait_completed(env, txns, f"{text}: the torn-down pushes")
+    env.model.tear_down("peer", peer.peer_id)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_cie_nack_during_deep_resends(dut):
+    """While 22 lost pushes are resent one per pacing interval and an RNR retry waits, CIE
+    NACKs for push 18, 19 or 20 and then for push 21 end their pushes: no copy of either
+    leaves after its NACK beyond a header already built."""
+    env, rx = await start(dut, 6605)
+    await set_params(env, rto_min=PARAM_MAX, probe_min=PARAM_MAX, lost_nack_timeout=PARAM_MAX,
+                     reorder_window=100, rue_cwnd_min=HALF_PACKET)
+    bus = env.regs["u"]
+    gain = await bus.read_ok(reg.RUE_GAIN)
+    await bus.write_ok(reg.RUE_INCREASE, 0xFFFF << 16)
+    await bus.write_ok(reg.RUE_GAIN, gain & 0xFFFF0000 | 0xFFFF)
+    for index, first_ended in enumerate(DEEP_FIRST_ENDED):
+        await ended_during_resends(env, rx, 144 + index, first_ended)
+    env.model.assert_clean()
+    await end_checks(env)
+
+
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues: these fail on the design as it stands
@@ -2252,6 +2370,9 @@ KNOWN_ISSUES = {
         "(7 of 16 leads)",
     "test_rnr_nack_burst_rate": "256 RNR NACKs offered back to back are taken in 5,334 cycles "
         "(0.048 a cycle), against 1,045 (0.245 a cycle)",
+    "test_cie_nack_during_deep_resends": "while pushes 1 to 22 are resent one per 1 us interval "
+        "and push 8 waits for its RNR retry, the push named by the first of two CIE NACKs (18, "
+        "19 or 20) is resent 5,541 to 6,347 cycles after its NACK, when the resends reach it",
 }
 
 
@@ -2287,6 +2408,7 @@ TESTS = [
     "test_cie_nack_paced_resend",
     "test_cie_nack_stale",
     "test_cie_nacks_then_teardown",
+    "test_cie_nack_during_deep_resends",
 ]
 
 
