@@ -1073,7 +1073,7 @@ async def test_pull_request_freed_behind_kept_push(dut):
                     [p.header.psn for p, _ in pushes], request.header.psn, request_cycle)
     await check_free(env, CFG.pool - 4, "H, J, K and R unreported")
 
-    # The ACK echoing R is lost, and the next reports J and R, echoing J
+    # Lose the ACK that echoes R, then report J and R, echoing J
     base = h_push.header.psn
     delivered(env, peer, j_push)
     await deliver(env, rx, [peer_ack(peer, base, base, j_push.header.t1, rcv_bitmap=bits([1]),

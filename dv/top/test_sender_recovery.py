@@ -1449,8 +1449,7 @@ async def test_nack_rate_before_first_ack(dut):
 BURST_CONNS = 32
 BURST_PUSHES = 8
 
-# Cycles in which the block took the whole burst before every RNR NACK reserved a follow-up
-# place, 0.245 NACKs a cycle
+# Cycles allowed for the whole burst, 0.245 NACKs a cycle
 BURST_CYCLES = 1045
 
 
@@ -2298,7 +2297,7 @@ async def ended_during_resends(env, rx, conn, first_ended):
                                 f"{text}: EACK with rcv_base {base + 1}, ack_base {base} and the "
                                 f"bit of push {DEEP_PUSHES - 1}, echoing it")
 
-    # RNR NACK for one push, then CIE NACKs for two later ones
+    # Answer one push RNR, then end two later ones by CIE NACKs
     waiting, first, second = (copies[DEEP_RNR_PUSH], copies[first_ended],
                               copies[DEEP_SECOND_ENDED])
     for packet in (waiting, first, second):
