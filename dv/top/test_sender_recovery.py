@@ -1468,14 +1468,15 @@ async def test_rnr_nack_burst_rate(dut):
             env.initiator("u").add(peer.conn, lay.OP_PUSH, 256, env.rng.getrandbits(48))
     await wait_until(env, lambda: all(len(sent(env, peer.conn, lay.PT_PUSH)) == BURST_PUSHES
                                       for peer in peers), 20_000, f"all {total} pushes", step=5)
-    order = sorted(((cycle, peer, packet) for peer in peers
-                    for packet, cycle in sent(env, peer.conn, lay.PT_PUSH)),
-                   key=lambda item: item[0])
-    cocotb.log.info("%d pushes left in cycles %d to %d", total, order[0][0], order[-1][0])
+    pushes = {peer.conn: sent(env, peer.conn, lay.PT_PUSH) for peer in peers}
+    cycles = sorted(cycle for items in pushes.values() for _, cycle in items)
+    cocotb.log.info("%d pushes left in cycles %d to %d", total, cycles[0], cycles[-1])
 
-    # Answer every push RNR in the order they left, on consecutive beats
+    # Answer every push RNR on consecutive beats, the connections taking turns
+    order = [(peer, pushes[peer.conn][index][0]) for index in range(BURST_PUSHES)
+             for peer in peers]
     nacks = []
-    for _, peer, packet in order:
+    for peer, packet in order:
         delivered(env, peer, packet)
         nacks.append(nack(peer, lay.NK_RNR, packet, 0, delay=1000))
     await wait_cycles(env, 100)
@@ -1495,7 +1496,7 @@ async def test_rnr_nack_burst_rate(dut):
     env.model.assert_clean()
 
     # Tear every connection down before the retries are due
-    txns = [txn_of(env, peer, packet) for _, peer, packet in order]
+    txns = [txn_of(env, peer, packet) for peer, packet in order]
     await tear_down(env, [peer.conn for peer in peers], "RNR NACK burst")
     await wait_completed(env, txns, "the torn-down pushes", limit_cycles=20_000)
     await end_checks(env)
@@ -2367,8 +2368,8 @@ KNOWN_ISSUES = {
         "cycles before the timeout resend leaves at its pacing time lets the push copy leave at "
         "that time, 9 to 28 cycles after the NACK, and the resync waits one more interval "
         "(7 of 16 leads)",
-    "test_rnr_nack_burst_rate": "256 RNR NACKs offered back to back are taken in 5,334 cycles "
-        "(0.048 a cycle), against 1,045 (0.245 a cycle)",
+    "test_rnr_nack_burst_rate": "256 RNR NACKs offered back to back are taken in 5,614 cycles "
+        "(0.046 a cycle), against 1,045 (0.245 a cycle)",
     "test_cie_nack_during_deep_resends": "while pushes 1 to 22 are resent one per 1 us interval "
         "and push 8 waits for its RNR retry, the push named by the first of two CIE NACKs (18, "
         "19 or 20) is resent 5,541 to 6,347 cycles after its NACK, when the resends reach it",
