@@ -1051,54 +1051,76 @@ async def test_report_after_lost_ack(dut):
     await end_checks(env)
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms")
-async def test_pull_request_freed_behind_kept_push(dut):
-    """Pushes H, J and K, then pull request R: after the ACK that echoed R is lost, an EACK
-    that reports J received and moves the request base past R, echoing J, frees J and R and
-    leaves only H and K in use."""
-    env, rx = await quiet_start(dut, 7122)
-    conn = 103
+async def request_behind_kept_push(env, rx, conn, later):
+    """Send pushes H, J and K, pull request R and then later pushes, lose the ACK that echoes R,
+    and report J and R in an EACK that echoes J. Only H, K and the later pushes may stay in use."""
+    text = f"connection {conn}, R then {later} more"
     peer = await connect(env, conn, fabric=0x3FFF, endpoint=0x3FFF)
 
-    # Send the three pushes, then the pull request
+    # Send the three pushes, then the pull request and the later pushes
     pushes = await push(env, peer, 3)
     env.initiator("u").add(conn, lay.OP_PULL, 512, env.rng.getrandbits(48))
-    await wait_until(env, lambda: sent(env, conn, lay.PT_PULL_REQ), 4000, "the pull request",
-                     step=5)
+    await wait_until(env, lambda: sent(env, conn, lay.PT_PULL_REQ), 4000,
+                     f"{text}: the pull request", step=5)
     (request, request_cycle), = sent(env, conn, lay.PT_PULL_REQ)
+    after = await push(env, peer, later) if later else []
     (h_push, _), (j_push, _), (k_push, k_cycle) = pushes
-    env.model.require(request_cycle > k_cycle, f"the pull request left at cycle {request_cycle}, "
-                      f"before push K at cycle {k_cycle}")
-    cocotb.log.info("pushes H, J, K of PSNs %s, then pull request R of PSN %d at cycle %d",
-                    [p.header.psn for p, _ in pushes], request.header.psn, request_cycle)
-    await check_free(env, CFG.pool - 4, "H, J, K and R unreported")
+    env.model.require(request_cycle > k_cycle, f"{text}: the pull request left at cycle "
+                      f"{request_cycle}, before push K at cycle {k_cycle}")
+    cocotb.log.info("%s: pushes H, J, K of PSNs %s, pull request R of PSN %d at cycle %d, later "
+                    "pushes at cycles %s", text, [p.header.psn for p, _ in pushes],
+                    request.header.psn, request_cycle, [c for _, c in after])
+    await check_free(env, CFG.pool - 4 - later, f"{text}: H, J, K, R and the later pushes "
+                     "unreported")
 
     # Lose the ACK that echoes R, then report J and R, echoing J
     base = h_push.header.psn
     delivered(env, peer, j_push)
     await deliver(env, rx, [peer_ack(peer, base, base, j_push.header.t1, rcv_bitmap=bits([1]),
                                      req_base=request.header.psn + 1)],
-                  f"EACK with rcv_base and ack_base {base}, the bit of J, req_base "
+                  f"{text}: EACK with rcv_base and ack_base {base}, the bit of J, req_base "
                   f"{request.header.psn + 1}, echoing J")
-    await check_free(env, CFG.pool - 2, "J and R reported, H and K kept")
+    await check_free(env, CFG.pool - 2 - later, f"{text}: J and R reported, H, K and the later "
+                     "pushes kept")
 
     # Acknowledge the pushes, then answer the pull
-    for packet in (h_push, k_push):
-        delivered(env, peer, packet)
-    txns = [succeeds(env, peer, packet) for packet, _ in pushes]
-    end = base + 3
-    await deliver(env, rx, [peer_ack(peer, end, end, k_push.header.t1,
+    every = pushes + after
+    for packet, _ in every:
+        if packet is not j_push:
+            delivered(env, peer, packet)
+    txns = [succeeds(env, peer, packet) for packet, _ in every]
+    end = base + len(every)
+    await deliver(env, rx, [peer_ack(peer, end, end, every[-1][0].header.t1,
                                      req_base=request.header.psn + 1)],
-                  "ACK of the three pushes and the pull request")
+                  f"{text}: ACK of every push and the pull request")
     pull, data = answer_pull(env, peer, request, 200, 0)
-    await deliver(env, rx, [data], "pull data of R")
-    await wait_completed(env, txns + [pull], "the pushes and the pull")
-    await check_free(env, CFG.pool, "everything reported")
-    check_sent_once(env, conn, lay.PT_PUSH, [p.header.psn for p, _ in pushes], "pushes")
-    check_sent_once(env, conn, lay.PT_PULL_REQ, [request.header.psn], "pull request")
+    await deliver(env, rx, [data], f"{text}: pull data of R")
+    await wait_completed(env, txns + [pull], f"{text}: the pushes and the pull")
+    await check_free(env, CFG.pool, f"{text}: everything reported")
+    check_sent_once(env, conn, lay.PT_PUSH, [p.header.psn for p, _ in every], text)
+    check_sent_once(env, conn, lay.PT_PULL_REQ, [request.header.psn], text)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_pull_request_freed_behind_kept_push(dut):
+    """Pushes H, J and K, then pull request R: after the ACK that echoed R is lost, an EACK
+    that reports J received and moves the request base past R, echoing J, frees J and R and
+    leaves only H and K in use."""
+    env, rx = await quiet_start(dut, 7122)
+    await request_behind_kept_push(env, rx, 103, 0)
     env.model.assert_clean()
     await end_checks(env)
 
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_pull_request_freed_behind_kept_push_and_later(dut):
+    """The same with one or three more pushes sent after R and left unreported, so R is not the
+    newest packet sent: J and R are freed all the same."""
+    env, rx = await quiet_start(dut, 7123)
+    for index, later in enumerate((1, 3)):
+        await request_behind_kept_push(env, rx, 104 + index, later)
+    env.model.assert_clean()
+    await end_checks(env)
 
 # Pytest entries, one build of the single-instance harness for this module
 
@@ -1107,6 +1129,9 @@ KNOWN_ISSUES = {
     "test_pull_request_freed_behind_kept_push": "pull request R, reported by req_base alone, "
         "stays allocated behind kept push K: DESC_LEVEL shows 3 descriptors in use 2,000 cycles "
         "after the EACK, expected 2 (H and K)",
+    "test_pull_request_freed_behind_kept_push_and_later": "with 1 or 3 pushes sent after pull "
+        "request R, R stays allocated behind kept push K: 4 and 6 descriptors in use 2,000 "
+        "cycles after the EACK, expected 3 and 5",
 }
 
 
@@ -1137,6 +1162,7 @@ TESTS = [
     "test_pull_requests_ahead",
     "test_report_after_lost_ack",
     "test_pull_request_freed_behind_kept_push",
+    "test_pull_request_freed_behind_kept_push_and_later",
 ]
 
 
