@@ -1122,6 +1122,63 @@ async def test_pull_request_freed_behind_kept_push_and_later(dut):
     env.model.assert_clean()
     await end_checks(env)
 
+async def retry_behind_kept_push(env, rx, conn, later):
+    """Send pushes J and K, answer J RNR and let its retry leave, then send later pushes. A BACK
+    that acknowledges J without a receipt, echoing the first copy of J as after a lost ACK and a
+    duplicate, frees the retry and leaves only K and the later pushes in use."""
+    text = f"connection {conn}, retry then {later} more"
+    peer = await connect(env, conn, fabric=0x3FFF, endpoint=0x3FFF)
+    (j_push, _), (k_push, k_cycle) = await push(env, peer, 2)
+    base = j_push.header.psn
+
+    # Answer J RNR and wait for its retry
+    delivered(env, peer, j_push)
+    await deliver(env, rx, [nack(peer, lay.NK_RNR, j_push, 0, delay=1)],
+                  f"{text}: RNR NACK of attempt 0 for J")
+
+    def retries():
+        return [(p, c) for p, c in sent(env, conn, lay.PT_PUSH, base) if p.header.attempt == 1]
+
+    await wait_until(env, retries, 4000, f"{text}: the retry of J", step=5)
+    retry, retry_cycle = retries()[0]
+    delivered(env, peer, retry, retry=1)
+    after = await push(env, peer, later) if later else []
+    cocotb.log.info("%s: K at cycle %d, the retry of J at %d, later pushes at %s", text, k_cycle,
+                    retry_cycle, [c for _, c in after])
+    await check_free(env, CFG.pool - 2 - later, f"{text}: K, the retry and the later pushes "
+                     "unreported")
+
+    # Acknowledge J by the bases alone, echoing its first copy
+    succeeds(env, peer, j_push)
+    await deliver(env, rx, [ack(peer, base + 1, base + 1, j_push.header.t1)],
+                  f"{text}: BACK with rcv_base and ack_base {base + 1}, no receipt, echoing the "
+                  "first copy of J")
+    await check_free(env, CFG.pool - 1 - later, f"{text}: the retry acknowledged, K and the later "
+                     "pushes kept")
+
+    # Acknowledge the rest
+    every = [k_push] + [p for p, _ in after]
+    for packet in every:
+        delivered(env, peer, packet)
+    txns = [succeeds(env, peer, packet) for packet in every]
+    end = every[-1].header.psn + 1
+    await deliver(env, rx, [ack(peer, end, end, every[-1].header.t1)],
+                  f"{text}: ACK of every push")
+    await wait_completed(env, txns + [txn_of(env, peer, j_push)], f"{text}: the pushes")
+    await check_free(env, CFG.pool, f"{text}: everything reported")
+    check_sent_once(env, conn, lay.PT_PUSH, [p.header.psn for p in every], text)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_retry_freed_by_ack_base_behind_kept_push(dut):
+    """An RNR retry sent after a kept push and reported only by the acknowledged base is freed,
+    whether it is the newest packet sent or one more push follows it."""
+    env, rx = await quiet_start(dut, 7124)
+    for index, later in enumerate((0, 1)):
+        await retry_behind_kept_push(env, rx, 110 + index, later)
+    env.model.assert_clean()
+    await end_checks(env)
+
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues of the design, each with what it shows
@@ -1132,6 +1189,9 @@ KNOWN_ISSUES = {
     "test_pull_request_freed_behind_kept_push_and_later": "with 1 or 3 pushes sent after pull "
         "request R, R stays allocated behind kept push K: 4 and 6 descriptors in use 2,000 "
         "cycles after the EACK, expected 3 and 5",
+    "test_retry_freed_by_ack_base_behind_kept_push": "an RNR retry sent after kept push K and "
+        "reported only by the acknowledged base stays allocated: 2 and 3 descriptors in use "
+        "2,000 cycles after the BACK, expected 1 and 2",
 }
 
 
@@ -1163,6 +1223,7 @@ TESTS = [
     "test_report_after_lost_ack",
     "test_pull_request_freed_behind_kept_push",
     "test_pull_request_freed_behind_kept_push_and_later",
+    "test_retry_freed_by_ack_base_behind_kept_push",
 ]
 
 
