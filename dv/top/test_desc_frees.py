@@ -1051,10 +1051,148 @@ async def test_report_after_lost_ack(dut):
     await end_checks(env)
 
 
+async def request_behind_kept_push(env, rx, conn, later):
+    """Send pushes H, J and K, pull request R and then later pushes, lose the ACK that echoes R,
+    and report J and R in an EACK that echoes J. Only H, K and the later pushes may stay in use."""
+    text = f"connection {conn}, R then {later} more"
+    peer = await connect(env, conn, fabric=0x3FFF, endpoint=0x3FFF)
+
+    # Send the three pushes, then the pull request and the later pushes
+    pushes = await push(env, peer, 3)
+    env.initiator("u").add(conn, lay.OP_PULL, 512, env.rng.getrandbits(48))
+    await wait_until(env, lambda: sent(env, conn, lay.PT_PULL_REQ), 4000,
+                     f"{text}: the pull request", step=5)
+    (request, request_cycle), = sent(env, conn, lay.PT_PULL_REQ)
+    after = await push(env, peer, later) if later else []
+    (h_push, _), (j_push, _), (k_push, k_cycle) = pushes
+    env.model.require(request_cycle > k_cycle, f"{text}: the pull request left at cycle "
+                      f"{request_cycle}, before push K at cycle {k_cycle}")
+    cocotb.log.info("%s: pushes H, J, K of PSNs %s, pull request R of PSN %d at cycle %d, later "
+                    "pushes at cycles %s", text, [p.header.psn for p, _ in pushes],
+                    request.header.psn, request_cycle, [c for _, c in after])
+    await check_free(env, CFG.pool - 4 - later, f"{text}: H, J, K, R and the later pushes "
+                     "unreported")
+
+    # Lose the ACK that echoes R, then report J and R, echoing J
+    base = h_push.header.psn
+    delivered(env, peer, j_push)
+    await deliver(env, rx, [peer_ack(peer, base, base, j_push.header.t1, rcv_bitmap=bits([1]),
+                                     req_base=request.header.psn + 1)],
+                  f"{text}: EACK with rcv_base and ack_base {base}, the bit of J, req_base "
+                  f"{request.header.psn + 1}, echoing J")
+    await check_free(env, CFG.pool - 2 - later, f"{text}: J and R reported, H, K and the later "
+                     "pushes kept")
+
+    # Acknowledge the pushes, then answer the pull
+    every = pushes + after
+    for packet, _ in every:
+        if packet is not j_push:
+            delivered(env, peer, packet)
+    txns = [succeeds(env, peer, packet) for packet, _ in every]
+    end = base + len(every)
+    await deliver(env, rx, [peer_ack(peer, end, end, every[-1][0].header.t1,
+                                     req_base=request.header.psn + 1)],
+                  f"{text}: ACK of every push and the pull request")
+    pull, data = answer_pull(env, peer, request, 200, 0)
+    await deliver(env, rx, [data], f"{text}: pull data of R")
+    await wait_completed(env, txns + [pull], f"{text}: the pushes and the pull")
+    await check_free(env, CFG.pool, f"{text}: everything reported")
+    check_sent_once(env, conn, lay.PT_PUSH, [p.header.psn for p, _ in every], text)
+    check_sent_once(env, conn, lay.PT_PULL_REQ, [request.header.psn], text)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_pull_request_freed_behind_kept_push(dut):
+    """Pushes H, J and K, then pull request R: after the ACK that echoed R is lost, an EACK
+    that reports J received and moves the request base past R, echoing J, frees J and R and
+    leaves only H and K in use."""
+    env, rx = await quiet_start(dut, 7122)
+    await request_behind_kept_push(env, rx, 103, 0)
+    env.model.assert_clean()
+    await end_checks(env)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_pull_request_freed_behind_kept_push_and_later(dut):
+    """The same with one or three more pushes sent after R and left unreported, so R is not the
+    newest packet sent: J and R are freed all the same."""
+    env, rx = await quiet_start(dut, 7123)
+    for index, later in enumerate((1, 3)):
+        await request_behind_kept_push(env, rx, 104 + index, later)
+    env.model.assert_clean()
+    await end_checks(env)
+
+async def retry_behind_kept_push(env, rx, conn, later):
+    """Send pushes J and K, answer J RNR and let its retry leave, then send later pushes. A BACK
+    that acknowledges J without a receipt, echoing the first copy of J as after a lost ACK and a
+    duplicate, frees the retry and leaves only K and the later pushes in use."""
+    text = f"connection {conn}, retry then {later} more"
+    peer = await connect(env, conn, fabric=0x3FFF, endpoint=0x3FFF)
+    (j_push, _), (k_push, k_cycle) = await push(env, peer, 2)
+    base = j_push.header.psn
+
+    # Answer J RNR and wait for its retry
+    delivered(env, peer, j_push)
+    await deliver(env, rx, [nack(peer, lay.NK_RNR, j_push, 0, delay=1)],
+                  f"{text}: RNR NACK of attempt 0 for J")
+
+    def retries():
+        return [(p, c) for p, c in sent(env, conn, lay.PT_PUSH, base) if p.header.attempt == 1]
+
+    await wait_until(env, retries, 4000, f"{text}: the retry of J", step=5)
+    retry, retry_cycle = retries()[0]
+    delivered(env, peer, retry, retry=1)
+    after = await push(env, peer, later) if later else []
+    cocotb.log.info("%s: K at cycle %d, the retry of J at %d, later pushes at %s", text, k_cycle,
+                    retry_cycle, [c for _, c in after])
+    await check_free(env, CFG.pool - 2 - later, f"{text}: K, the retry and the later pushes "
+                     "unreported")
+
+    # Acknowledge J by the bases alone, echoing its first copy
+    succeeds(env, peer, j_push)
+    await deliver(env, rx, [ack(peer, base + 1, base + 1, j_push.header.t1)],
+                  f"{text}: BACK with rcv_base and ack_base {base + 1}, no receipt, echoing the "
+                  "first copy of J")
+    await check_free(env, CFG.pool - 1 - later, f"{text}: the retry acknowledged, K and the later "
+                     "pushes kept")
+
+    # Acknowledge the rest
+    every = [k_push] + [p for p, _ in after]
+    for packet in every:
+        delivered(env, peer, packet)
+    txns = [succeeds(env, peer, packet) for packet in every]
+    end = every[-1].header.psn + 1
+    await deliver(env, rx, [ack(peer, end, end, every[-1].header.t1)],
+                  f"{text}: ACK of every push")
+    await wait_completed(env, txns + [txn_of(env, peer, j_push)], f"{text}: the pushes")
+    await check_free(env, CFG.pool, f"{text}: everything reported")
+    check_sent_once(env, conn, lay.PT_PUSH, [p.header.psn for p in every], text)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_retry_freed_by_ack_base_behind_kept_push(dut):
+    """An RNR retry sent after a kept push and reported only by the acknowledged base is freed,
+    whether it is the newest packet sent or one more push follows it."""
+    env, rx = await quiet_start(dut, 7124)
+    for index, later in enumerate((0, 1)):
+        await retry_behind_kept_push(env, rx, 110 + index, later)
+    env.model.assert_clean()
+    await end_checks(env)
+
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues of the design, each with what it shows
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_pull_request_freed_behind_kept_push": "pull request R, reported by req_base alone, "
+        "stays allocated behind kept push K: DESC_LEVEL shows 3 descriptors in use 2,000 cycles "
+        "after the EACK, expected 2 (H and K)",
+    "test_pull_request_freed_behind_kept_push_and_later": "with 1 or 3 pushes sent after pull "
+        "request R, R stays allocated behind kept push K: 4 and 6 descriptors in use 2,000 "
+        "cycles after the EACK, expected 3 and 5",
+    "test_retry_freed_by_ack_base_behind_kept_push": "an RNR retry sent after kept push K and "
+        "reported only by the acknowledged base stays allocated: 2 and 3 descriptors in use "
+        "2,000 cycles after the BACK, expected 1 and 2",
+}
 
 
 def known(name):
@@ -1083,6 +1221,9 @@ TESTS = [
     "test_run_ahead_of_report",
     "test_pull_requests_ahead",
     "test_report_after_lost_ack",
+    "test_pull_request_freed_behind_kept_push",
+    "test_pull_request_freed_behind_kept_push_and_later",
+    "test_retry_freed_by_ack_base_behind_kept_push",
 ]
 
 
