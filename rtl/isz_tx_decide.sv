@@ -120,6 +120,7 @@ module isz_tx_decide #(
 
   // Entry fields the build stage reads, buffered in place of whole entries
   typedef struct packed {
+    conn_t    conn;
     rsn_t     rsn;
     len_t     length;
     handle_t  handle;
@@ -141,6 +142,7 @@ module isz_tx_decide #(
   // verilator lint_off UNUSEDSIGNAL
   function automatic itt_view_t itt_view(itt_t entry);
     return '{
+        conn: entry.st.conn,
         rsn: entry.st.rsn,
         length: entry.st.length,
         handle: entry.st.handle,
@@ -165,6 +167,7 @@ module isz_tx_decide #(
   function automatic itt_t itt_entry(itt_view_t view);
     itt_t entry;
     entry           = '0;
+    entry.st.conn   = view.conn;
     entry.st.rsn    = view.rsn;
     entry.st.length = view.length;
     entry.st.handle = view.handle;
@@ -489,12 +492,16 @@ module isz_tx_decide #(
   end
 
   // Issue pool reads. The send queue head is read along with the RNR queue
-  // head, because only the entry tells whether the RNR head is due.
+  // head, because only the entry tells whether the RNR head is due. A resent
+  // copy's transaction entry is read once its descriptor has arrived, into the
+  // candidate buffer, because only the entry tells whether the copy's push
+  // still waits for that attempt.
   typedef struct packed {
     logic desc;
     logic ttt;
     logic rnr;
     logic candidate;
+    logic copy;
   } reads_t;
 
   // Only the paths, the RNR flag and the candidate of p decide the reads
@@ -506,6 +513,7 @@ module isz_tx_decide #(
                             p.data_path == DATA_PULL_DATA;
     reads.rnr       = !ack && p.data_path == DATA_QUEUES && p.rnr_read;
     reads.candidate = !ack && p.data_path == DATA_QUEUES && p.candidate != CAND_NONE;
+    reads.copy      = reads.desc;
     return reads;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -524,6 +532,10 @@ module isz_tx_decide #(
   logic       rnr_issue;
   logic       candidate_issue;
   logic       read_finished;
+  logic [1:0] copy_desc_due;
+  logic       copy_known;
+  pidx_t      copy_idx;
+  logic       read_copy_now;
 
   assign read_ready = read_ptr != plan_ptr;
   assign read_idx = slot_read[read_index];
@@ -535,9 +547,11 @@ module isz_tx_decide #(
   assign desc_read_idx = read_idx.desc;
   assign ttt_read_valid = read_ready && read_need.ttt && !read_done.ttt && ttt_credit;
   assign ttt_read_idx    = read_idx.ttt;
+  assign read_copy_now = read_need.copy && !read_done.copy && copy_known;
   assign itt_read_valid  = read_ready && (read_rnr_now ? rnr_credit :
-                           read_need.candidate && !read_done.candidate && candidate_credit);
-  assign itt_read_idx    = read_rnr_now ? read_idx.rnr : read_idx.candidate;
+      ((read_need.candidate && !read_done.candidate) || read_copy_now) && candidate_credit);
+  assign itt_read_idx    = read_rnr_now ? read_idx.rnr : read_need.copy ? copy_idx :
+                                                                          read_idx.candidate;
   assign rnr_issue = itt_read_accept && read_rnr_now;
   assign candidate_issue = itt_read_accept && !read_rnr_now;
 
@@ -547,9 +561,30 @@ module isz_tx_decide #(
     read_done_next.ttt       = read_done.ttt || ttt_read_accept;
     read_done_next.rnr       = read_done.rnr || rnr_issue;
     read_done_next.candidate = read_done.candidate || candidate_issue;
+    read_done_next.copy      = read_done.copy || candidate_issue;
   end
 
   assign read_finished = read_ready && (read_done_next | ~read_need) == '1;
+
+  // Take the transaction index of a resent copy as its descriptor arrives, two cycles after the
+  // read. An index beyond the pool, which only pull data carries, reads entry zero instead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_desc_due <= '0;
+      copy_known    <= 1'b0;
+    end else begin
+      copy_desc_due <= {copy_desc_due[0], desc_read_accept && read_need.copy};
+      if (read_finished) copy_known <= 1'b0;
+      else if (copy_desc_due[1]) copy_known <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (copy_desc_due[1]) begin
+      copy_idx <= 32'(desc_rsp_rdata.st.itt_idx) < pool_entries(CFG) ? desc_rsp_rdata.st.itt_idx :
+                                                                       '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -612,7 +647,7 @@ module isz_tx_decide #(
       .s_valid(itt_rsp_valid && !itt_is_rnr[1]),
       .s_data (itt_view(itt_rsp_rdata)),
       .m_valid(candidate_valid),
-      .m_ready(build_take && build_need.candidate),
+      .m_ready(build_take && (build_need.candidate || build_need.copy)),
       .m_data (candidate_view)
   );
 
@@ -650,7 +685,7 @@ module isz_tx_decide #(
   assign build_ready = build_ptr != read_ptr;
   assign build_need = reads_of(slot_ack[build_index], slot_plan[build_index]);
   assign build_valid = build_ready && (!build_need.rnr || rnr_valid) &&
-                       (!build_need.candidate || candidate_valid) &&
+                       (!(build_need.candidate || build_need.copy) || candidate_valid) &&
                        (!build_need.ttt || ttt_valid) && (!build_need.desc || desc_valid);
 
   assign build_req.ack = slot_ack[build_index];
@@ -709,6 +744,10 @@ module isz_tx_decide #(
   a_one_itt_read_per_step :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(rnr_issue && candidate_issue));
+
+  a_copy_descriptor_arrives :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      copy_desc_due[1] |-> desc_rsp_valid);
 
   a_itt_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
