@@ -363,17 +363,20 @@ module isz_tx_build #(
 
   // Give a retransmission its new send time
   desc_t moved;
-  logic  queued;
+  logic  waiting;
   logic  ending;
   logic  receipted;
   logic  answered;
   logic  retx_kept;
   logic  probe_send;
 
-  // Keep back a push copy whose push waits on rnr_q, because a NACK has answered its latest
-  // attempt. Only the head and tail of the queue are compared, which covers the latest NACK.
-  assign queued = ctx.txn.rnr_q.valid && (build_desc.st.itt_idx == ctx.txn.rnr_q.head ||
-                                          build_desc.st.itt_idx == ctx.txn.rnr_q.tail);
+  // Resend a push copy only while its transaction entry, read after the descriptor, still waits
+  // for the acknowledgement of that attempt. An RNR or ending NACK moves the entry on when it is
+  // decided, and an entry freed since then names another RSN or state.
+  assign waiting = build_candidate.st.conn == req.conn &&
+      build_candidate.st.rsn == build_desc.st.rsn && build_candidate.dyn.state == ITT_SENT &&
+      build_candidate.dyn.psn == build_desc.st.psn &&
+      build_candidate.dyn.attempt == build_desc.dyn.attempt;
 
   // Keep back as well a copy named by an ending NACK that the receive processor has taken but
   // not yet decided. This event may hold the lock ahead of that NACK, so its context cannot
@@ -394,7 +397,7 @@ module isz_tx_build #(
       ctx.peer_receipt.attempt >= build_desc.dyn.attempt;
 
   assign answered = build_desc.st.ptype == PT_PUSH && !build_desc.dyn.resync &&
-      (queued || ending || receipted);
+      (!waiting || ending || receipted);
   assign retx_kept = plan.data_path == DATA_RETX && answered;
   assign probe_send = !build_desc.dyn.order_hold && build_desc.dyn.retx_count < params.retx_limit &&
       !answered;
@@ -495,7 +498,7 @@ module isz_tx_build #(
                                                     ACK_NACK_CURSOR, ACK_NACK_HEAD};
     end else begin
       case (plan.data_path)
-        // Move a copy kept back to the send order unsent, where the walk of its NACK frees it
+        // Move a copy kept back to the send order unsent, where a walk frees it once reported
         DATA_RETX: begin
           d.send        = !answered;
           d.entry_write = 1'b1;
@@ -872,6 +875,11 @@ module isz_tx_build #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rel_valid |-> (rel_mask & ~((seg_mask_t'(1) << SEG_SND) | (seg_mask_t'(1) << SEG_TXN) |
                                   (seg_mask_t'(1) << SEG_RCV))) == '0);
+
+  a_resend_of_waiting_push :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      build_take && !req.ack && d.send && plan.data_path inside {DATA_RETX, DATA_PROBE} &&
+      build_desc.st.ptype == PT_PUSH && !build_desc.dyn.resync |-> waiting && !ending);
 
   a_paced_single_beat :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
