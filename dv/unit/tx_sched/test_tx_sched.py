@@ -21,6 +21,8 @@ CONNS = 64
 CYCLE_NS = 2.5
 DESC_ENTRIES = 8192
 ITT_ENTRIES = 8192
+# Entries the scheduler reads for a resent copy; an index beyond them reads entry zero
+ITT_READ_LIMIT = CONNS * 4
 TTT_ENTRIES = 8192
 RTO_MIN_NS = 5000
 PSN_MOD = 1 << 24
@@ -147,18 +149,25 @@ class Model:
             return ("push", self.push_q[conn][0])
         return None
 
-    def answered(self, conn, idx):
-        """A push copy whose push is at the head or tail of the RNR queue, or is named by an
-        ending NACK not yet decided (by ITT index and RSN), or answered by the latest retry
-        receipt, is kept back."""
+    def waiting(self, conn, idx):
+        """The ITT entry of a push copy waits for the acknowledgement of the copy's attempt."""
         st, dyn = self.desc[idx]["st"], self.desc[idx]["dyn"]
-        rnr = self.rnr_q[conn]
+        entry = self.itt.get(st["itt_idx"] if st["itt_idx"] < ITT_READ_LIMIT else 0)
+        return (entry is not None and entry["st"]["conn"] == conn and
+                entry["st"]["rsn"] == st["rsn"] and entry["dyn"]["state"] == ITT_SENT and
+                entry["dyn"]["psn"] == st["psn"] and entry["dyn"]["attempt"] == dyn["attempt"])
+
+    def answered(self, conn, idx):
+        """A push copy whose ITT entry no longer waits for it, or that is named by an ending
+        NACK not yet decided (by ITT index and RSN), or answered by the latest retry receipt,
+        is kept back."""
+        st, dyn = self.desc[idx]["st"], self.desc[idx]["dyn"]
         peer = self.ctx[conn]["peer"]
-        queued = bool(rnr) and st["itt_idx"] in (rnr[0], rnr[-1])
         receipted = (peer["retry_valid"] and peer["retry_psn"] == st["psn"] and
                      peer["retry_attempt"] >= dyn["attempt"])
         return (st["ptype"] == PT_PUSH and not dyn["resync"] and
-                (queued or receipted or (conn, st["itt_idx"], st["rsn"]) in self.ending))
+                (not self.waiting(conn, idx) or receipted or
+                 (conn, st["itt_idx"], st["rsn"]) in self.ending))
 
     def held(self, conn):
         """After an ending NACK nothing is resent until its receipt walks have run."""
@@ -517,6 +526,16 @@ class Bench:
         self.model.itt[idx] = copy.deepcopy(record)
         self.itt.put(idx, record)
         return idx
+
+    def sent_push(self, conn, copy_record):
+        """An ITT entry that waits for the acknowledgement of the given push copy."""
+        record = ITT.blank()
+        record["st"].update(conn=conn, rsn=copy_record["st"]["rsn"], op=OP_PUSH,
+                            length=copy_record["st"]["length"],
+                            handle=copy_record["st"]["handle"])
+        record["dyn"].update(state=ITT_SENT, psn=copy_record["st"]["psn"],
+                             attempt=copy_record["dyn"]["attempt"])
+        return self.new_itt(record)
 
     def new_ttt(self, record):
         idx = self.next_ttt
@@ -1157,6 +1176,8 @@ async def mixed_paths(dut):
                                  attempt=rng.randrange(8), retry=rng.randrange(2),
                                  resync=int(rng.random() < 0.3), on_retx=int(retx))
             closed = record["st"]["ptype"]
+            if closed == PT_PUSH and rng.random() < 0.75:
+                record["st"]["itt_idx"] = bench.sent_push(conn, record)
             if record["dyn"]["resync"] and rng.random() < 0.6:
                 # Resync as loss recovery writes it
                 record["st"]["ptype"] = PT_RESYNC
@@ -1245,8 +1266,9 @@ async def mixed_paths(dut):
 
 @cocotb.test()
 async def answered_copies(dut):
-    """Push copies whose push waits at the head or tail of the RNR queue go back to the send
-    order unsent, and a probe of such a copy sends nothing. Every other copy is resent."""
+    """Push copies whose push waits anywhere on the RNR queue, or whose ITT entry has been
+    freed, go back to the send order unsent, and a probe of such a copy sends nothing. Every
+    other copy is resent."""
     bench = Bench(dut, seed=313)
     await bench.start()
     await bench.wait_init()
@@ -1264,14 +1286,22 @@ async def answered_copies(dut):
         return bench.new_itt(record)
 
     def copy_of(conn, ptype, itt_idx, retx, resync=0):
+        """A copy of the push or pull of an ITT entry, or with None, of a push whose entry
+        waits for this copy."""
         record = DESC.blank()
         record["st"].update(conn=conn, ptype=ptype, psn=rng.randrange(PSN_MOD),
                             rsn=rng.randrange(PSN_MOD), handle=rng.randrange(1 << 48),
-                            length=rng.randrange(1, 4096), itt_idx=itt_idx,
-                            req_window=int(ptype == PT_PULL_REQ))
+                            length=rng.randrange(1, 4096), req_window=int(ptype == PT_PULL_REQ))
         record["dyn"].update(send_t1=(bench.now - 4000) % T1_MOD, retx_count=1,
                              attempt=rng.randrange(8), retry=rng.randrange(2), resync=resync,
                              on_retx=int(retx))
+        if itt_idx is None:
+            itt_idx = bench.sent_push(conn, record)
+        else:
+            entry = model.itt[itt_idx]
+            record["st"].update(rsn=entry["st"]["rsn"], psn=entry["dyn"]["psn"])
+            record["dyn"]["attempt"] = entry["dyn"]["attempt"]
+        record["st"]["itt_idx"] = itt_idx
         idx = bench.new_desc(record)
         model.desc[idx]["closed"] = ptype
         return idx
@@ -1304,12 +1334,14 @@ async def answered_copies(dut):
         if n % 2:
             rnr.append(entry(conn, ITT_RNR_WAIT, 3000))
         rnr.append(entry(conn, ITT_RNR_WAIT, 60_000))
-        head, tail = rnr[0], rnr[-1]
-        other = bench.new_itt(ITT.blank())
-        order = [copy_of(conn, PT_PUSH, other, False) for _ in range(n % 3)]
-        retx = [copy_of(conn, PT_PUSH, head, True), copy_of(conn, PT_PUSH, other, True),
+        head, middle, tail = rnr[0], rnr[len(rnr) // 2], rnr[-1]
+        freed = bench.new_itt(ITT.blank())
+        order = [copy_of(conn, PT_PUSH, None, False) for _ in range(n % 3)]
+        retx = [copy_of(conn, PT_PUSH, head, True), copy_of(conn, PT_PUSH, None, True),
                 copy_of(conn, PT_PUSH, tail, True), copy_of(conn, PT_PUSH, head, True, resync=1),
-                copy_of(conn, PT_PULL_REQ, tail, True), copy_of(conn, PT_PULL_DATA, head, True)]
+                copy_of(conn, PT_PULL_REQ, tail, True), copy_of(conn, PT_PULL_DATA, head, True),
+                copy_of(conn, PT_PUSH, middle, True), copy_of(conn, PT_PUSH, freed, True),
+                copy_of(conn, PT_PUSH, None, True)]
         rng.shuffle(retx)
         queue(conn, ctx, order, retx, rnr)
         kept[conn] = sum(model.answered(conn, idx) for idx in retx)
@@ -1320,8 +1352,7 @@ async def answered_copies(dut):
     for conn in probe_conns:
         ctx = bench.active_ctx(conn)
         rnr = [entry(conn, ITT_RESYNC_WAIT, -1000)]
-        other = bench.new_itt(ITT.blank())
-        order = [copy_of(conn, PT_PUSH, other, False) for _ in range(rng.randrange(3))]
+        order = [copy_of(conn, PT_PUSH, None, False) for _ in range(rng.randrange(3))]
         order.append(copy_of(conn, PT_PUSH, rnr[0], False))
         ctx["snd"]["probe_pending"] = 1
         queue(conn, ctx, order, [], rnr)
@@ -1349,25 +1380,28 @@ async def answered_copies(dut):
 async def ending_nacks(dut):
     """A copy named by an ending NACK in the receive table goes back to the send order unsent,
     with the resend that found it lost taken off its count, and a probe of one sends nothing. A
-    copy of a push that reused the named ITT entry (another RSN) is resent. A copy that the
-    retry receipt in the context answers is kept back the same way. While ended_hold is set, no
-    copy is resent or probed, but the resync and new pushes still leave."""
+    copy of an earlier push of the named ITT entry (another RSN) is kept back too, because the
+    entry no longer waits for it, while a copy of the push that reused an entry the table names
+    with an earlier RSN is resent. A copy that the retry receipt in the context answers is kept
+    back the same way. While ended_hold is set, no copy is resent or probed, but the resync and
+    new pushes still leave."""
     bench = Bench(dut, seed=317)
     await bench.start()
     await bench.wait_init()
     rng = bench.rng
     model = bench.model
     table_conns = [4, 15]
+    reused_conns = [11]
     receipt_conns = [9, 27]
-    probe_conns = [6, 21]
+    probe_conns = [6]
     hold_conns = [2, 33, 50]
 
-    def entry(conn, state):
+    def entry(conn, state, psn=None, attempt=0):
         record = ITT.blank()
         record["st"].update(conn=conn, rsn=rng.randrange(PSN_MOD), op=OP_PUSH,
                             length=rng.randrange(1, 4096), handle=rng.randrange(1 << 48))
-        record["dyn"].update(state=state, psn=rng.randrange(PSN_MOD),
-                             due=(bench.now - 1000) % T1_MOD)
+        record["dyn"].update(state=state, psn=rng.randrange(PSN_MOD) if psn is None else psn,
+                             attempt=attempt, due=(bench.now - 1000) % T1_MOD)
         return bench.new_itt(record)
 
     def copy_of(conn, itt_idx, retx, rsn=None, psn=None, attempt=0):
@@ -1375,7 +1409,7 @@ async def ending_nacks(dut):
         if rsn is None:
             rsn = model.itt[itt_idx]["st"]["rsn"]
         if psn is None:
-            psn = rng.randrange(PSN_MOD)
+            psn = model.itt[itt_idx]["dyn"]["psn"]
         record["st"].update(conn=conn, ptype=PT_PUSH, psn=psn, rsn=rsn,
                             handle=rng.randrange(1 << 48), length=rng.randrange(1, 4096),
                             itt_idx=itt_idx)
@@ -1415,15 +1449,22 @@ async def ending_nacks(dut):
                 copy_of(conn, named, True), copy_of(conn, named, True, rsn=earlier)]
         rng.shuffle(retx)
         queue(conn, ctx, [], retx, [])
-        ending.append((conn, named))
+        ending.append((conn, named, model.itt[named]["st"]["rsn"]))
+
+    # Retransmit lists with a copy of a push whose entry the table names with an earlier RSN
+    for conn in reused_conns:
+        ctx = bench.active_ctx(conn)
+        named = entry(conn, ITT_SENT)
+        queue(conn, ctx, [], [copy_of(conn, named, True)], [])
+        ending.append((conn, named, (model.itt[named]["st"]["rsn"] - 1) % PSN_MOD))
 
     # Retransmit lists with a copy that the retry receipt answers, a later attempt of its PSN
     # and a copy of another push
     for conn in receipt_conns:
         ctx = bench.active_ctx(conn)
-        named = entry(conn, ITT_SENT)
-        other = entry(conn, ITT_SENT)
         psn = rng.randrange(PSN_MOD)
+        named = entry(conn, ITT_SENT, psn=psn, attempt=2)
+        other = entry(conn, ITT_SENT)
         ctx["peer"].update(retry_valid=1, retry_psn=psn, retry_attempt=1)
         retx = [copy_of(conn, named, True, psn=psn, attempt=1),
                 copy_of(conn, named, True, psn=psn, attempt=2), copy_of(conn, other, True)]
@@ -1436,7 +1477,7 @@ async def ending_nacks(dut):
         named = entry(conn, ITT_SENT)
         ctx["snd"]["probe_pending"] = 1
         queue(conn, ctx, [copy_of(conn, named, False)], [], [])
-        ending.append((conn, named))
+        ending.append((conn, named, model.itt[named]["st"]["rsn"]))
 
     # Held connections with copies to resend, a probe owed, a resync and new pushes
     pushes = {}
@@ -1453,25 +1494,29 @@ async def ending_nacks(dut):
     # Name the copies as the receive intake would, oldest first
     word = 0
     named = set()
-    for slot, (conn, idx) in enumerate(ending):
-        rsn = model.itt[idx]["st"]["rsn"]
+    for slot, (conn, idx, rsn) in enumerate(ending):
         word |= NACK_END.pack({"valid": 1, "conn": conn, "itt_idx": idx, "rsn": rsn}) << (
             slot * NACK_END.width)
         named.add((conn, idx, rsn))
     bench.nack_ends = word
     model.ending = named
-    log(f"ending NACKs named on connections {table_conns + probe_conns}, held connections "
-        f"{hold_conns}")
+    log(f"ending NACKs named on connections {table_conns + reused_conns + probe_conns}, held "
+        f"connections {hold_conns}")
 
-    for conn in table_conns + receipt_conns + probe_conns + hold_conns:
+    for conn in table_conns + reused_conns + receipt_conns + probe_conns + hold_conns:
         bench.wake(conn, 0)
     await bench.settle()
     for conn in table_conns:
         sent = model.data_packets[conn]
-        log(f"conn {conn}: {sent} packets, two copies kept back")
-        if sent != 2:
-            bench.fail(f"conn {conn}: {sent} packets, expected the resends of the other push "
-                       "and of the earlier push")
+        log(f"conn {conn}: {sent} packets, three copies kept back")
+        if sent != 1:
+            bench.fail(f"conn {conn}: {sent} packets, expected the resend of the other push")
+    for conn in reused_conns:
+        sent = model.data_packets[conn]
+        log(f"conn {conn}: {sent} packets, the copy of the reused entry resent")
+        if sent != 1:
+            bench.fail(f"conn {conn}: {sent} packets, expected the resend of the push that "
+                       "reused the named entry")
     for conn in receipt_conns:
         sent = model.data_packets[conn]
         log(f"conn {conn}: {sent} packets, the answered copy kept back")
