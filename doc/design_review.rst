@@ -525,9 +525,8 @@ before they landed.
      - High
      - A walk that stops at a kept copy queues itself again, and the build
        stage also keeps back a copy that the latest retry receipt answers.
-       A copy past the first eight entries of the retransmit list is still
-       resent once a newer receipt has replaced the NACK's, which is listed
-       in the README.
+       A copy past the first eight entries of the retransmit list is kept
+       back by its ITT entry when it reaches the head.
      - dv/unit/loss ``loss_receipt_walk_last_step`` and
        dv/top/test_sender_recovery.py ``test_cie_nack_before_probe``
    * - 9

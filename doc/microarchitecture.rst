@@ -437,38 +437,41 @@ Transmit event (``isz_tx_sched``)
    send (drop), window or cwnd blocked (set ``tx_blocked`` and drop) and
    pool blocked (pool-wait list of the class).
 
-   A push copy whose ITT entry is the head or the tail of ``rnr_q`` is kept
-   back, because the RNR or CIE NACK that queued the entry has answered the
-   latest attempt of the push. So is a copy whose PSN the retry receipt in
-   PEER names with the same or a later attempt, which loss recovery would
-   find received. A copy is kept back as well while the
-   receive intake holds an ending NACK (a CIE NACK, or an RNR NACK of
-   attempt 7) that names the copy's connection, ITT entry and RSN and that
-   the receive processor has not yet decided. The event may hold the lock
-   ahead of that NACK, so its context cannot show it. The build stage
-   compares the copy's ``itt_idx`` with both ends of the queue, and its
+   A resend or probe event reads the ITT entry named by the descriptor once
+   the descriptor has arrived, which adds three cycles to its read stage.
+   A push copy is resent only while that entry is ``ITT_SENT`` with the
+   copy's connection, RSN, PSN and attempt. An RNR or ending NACK moves the
+   entry on when the receive processor decides it, a retry raises its
+   attempt, and an entry freed since then names another RSN or state. A
+   copy of a push that the peer has answered is therefore kept back wherever
+   the push lies on ``rnr_q`` and wherever the copy lies on the retransmit
+   list. A copy whose PSN the retry receipt in PEER names with the same or
+   a later attempt is kept back too, because loss recovery would find it
+   received. So is a copy while the receive intake holds an ending NACK (a
+   CIE NACK, or an RNR NACK of attempt 7) that names the copy's connection,
+   ITT entry and RSN and that the receive processor has not yet decided.
+   The event may hold the lock ahead of that NACK, so neither its context
+   nor the entry can show it. The build stage compares the copy's
    ``itt_idx`` and RSN with the four entries of the intake's table
-   (``nack_ends``), so it needs no pool read. A kept-back head of the
+   (``nack_ends``). A kept-back head of the
    retransmit list moves to the send-order list as a resend would, with a
    new T1 and the same timer arm, but its header is not built and no
    counter counts it. Its retransmit count is taken back by one, because
    loss recovery counted the resend when it found the copy lost. The event
-   is re-queued, so the next event takes the next entry, and the walk of
-   the NACK frees the descriptor. A copy kept back for a NACK that turns
-   out stale waits for its next timeout. A resync and a pull request are
-   never kept back.
+   is re-queued, so the next event takes the next entry, and a walk frees
+   the descriptor once the peer reports it. A copy kept back for a NACK
+   that turns out stale waits for its next timeout. A resync and a pull
+   request are never kept back.
 
    Once the receive processor has applied an ending NACK, ``ended_hold`` in
    SND stops every resend and probe of the connection until no retry
-   receipt of the connection waits for its walk. The NACK's own walk frees
-   every copy of the ended push, wherever it lies in either list, so no
-   copy of it is left to resend when the hold ends. In the meantime a data
-   event takes the other paths, so the resync and new pushes still leave.
-   The walk that lifts the hold wakes the data class. The walk that carries
-   the receipt reads only the first eight entries of the retransmit list.
-   A copy further down is kept back by the receipt compare when it reaches
-   the head, unless a newer receipt has replaced the NACK's by then, in
-   which case it is resent.
+   receipt of the connection waits for its walk, so the NACK's own walk can
+   free the copies of the ended push before they reach the head. In the
+   meantime a data event takes the other paths, so the resync and new
+   pushes still leave. The walk that lifts the hold wakes the data class.
+   The walk that carries the receipt reads only the first eight entries of
+   the retransmit list. A copy further down is kept back by its ITT entry
+   when it reaches the head.
 
    A data event with something to send waits in the calendar while the
    connection's pacing time is more than 128 ns ahead, whether or not its

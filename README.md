@@ -140,7 +140,7 @@ marked test whose harness does not build or whose simulation crashes still fails
 | order-wait note | Found by reading the RTL: the order-wait step of loss recovery writes the hold into a descriptor it read a few cycles earlier under the same lock. A descriptor freed by an earlier walk and reallocated in between would take that write. That needs a nearly empty pool, and no test reaches it. |
 | probe wakes | When the newest packet has reached `retx_limit`, loss recovery still marks a probe due every `probe_min_ns` and wakes the scheduler, which then sends nothing, so a connection that gives up costs a walk and an empty transmit event every probe interval until the retransmit timeout ends it. |
 | loss walk length | Since the tail-loss probe, every walk that stops with packets in flight reads the tail descriptor. In `test_psn_wrap_edge_loss` the pushes then left 1.2 to 1.7 us later than before, the data window no longer filled with the default 4 us reorder window (peak 121 of 128, where the earlier build had 180 ns to spare), and the test now sets an 8 us reorder window. Whether the longer walk or changed congestion-window results slow the stream was not traced. A connection counts as having an RTT sample when `rack_t1` is not zero, so a sample sent at time 0 is taken as none. |
-| CIE NACK | Found by reading the RTL: a copy of an ended push that lies beyond the first eight entries of the retransmit list is resent once `ended_hold` is lifted, if a newer retry receipt has replaced the NACK's before the copy reaches the head, because the receipt walk reads only those eight entries and the scheduler compares only the latest receipt. Two ending NACKs taken while an RNR retry waits at the tail of `rnr_q` have their resyncs sent newest first. The completion walk stops at a push whose resync has not yet left, so every later push completes only at the first walk after that resync leaves, which is normally the walk of the resync's ACK and, when the resync is lost, the walk of its retransmit timeout. This took 1,284 cycles in `test_cie_nacks_resyncs_lost` (`dv/top/test_sender_recovery.py`) while the resyncs still left newest first. A receipt walk queued before a teardown and loaded after the next set-up takes one off the new connection's `receipt_walks`, which can lift `ended_hold` before the walk of a new ending NACK has run. Acknowledgements lets a paced copy whose header was built before the NACK leave at its pacing time, a bound read from the RTL. `test_cie_nack_paced_resend` (`dv/top/test_sender_recovery.py`) fails against the 8 cycles it allows: on a connection paced at 3,040 ns, a NACK taken 9 to 28 cycles before the resend's pacing time lets the copy leave at that time, and the resync waits one more interval. A reclaim reports `ST_RECLAIMED` for a push whose CIE status was decided but not yet reported, as the specification says, while a teardown reports the CIE status. A send behind packets in flight, after a walk that found the tail reported received, arms the retransmit timer for the present, which costs one extra walk each time. The bound of 500 ns on a late resend, probe or query in Loss recovery comes from the 70 to 140 ns seen in tests, not from a worst-case count. The table of ending NACKs, the compares in the scheduler's build stage (which widen its event context RAM by 28 bits for the retry receipt) and the receipt count in loss recovery have not been synthesized. |
+| CIE NACK | Two ending NACKs taken while an RNR retry waits at the tail of `rnr_q` have their resyncs sent newest first. The completion walk stops at a push whose resync has not yet left, so every later push completes only at the first walk after that resync leaves, which is normally the walk of the resync's ACK and, when the resync is lost, the walk of its retransmit timeout. This took 1,284 cycles in `test_cie_nacks_resyncs_lost` (`dv/top/test_sender_recovery.py`) while the resyncs still left newest first. A receipt walk queued before a teardown and loaded after the next set-up takes one off the new connection's `receipt_walks`, which can lift `ended_hold` before the walk of a new ending NACK has run. The copies of that push are then kept back by their ITT entry instead of being freed by the walk, and other resends of the connection resume early. Acknowledgements lets a paced copy whose header was built before the NACK leave at its pacing time, a bound read from the RTL. `test_cie_nack_paced_resend` (`dv/top/test_sender_recovery.py`) fails against the 8 cycles it allows: on a connection paced at 3,040 ns, a NACK taken 9 to 28 cycles before the resend's pacing time lets the copy leave at that time, and the resync waits one more interval. A reclaim reports `ST_RECLAIMED` for a push whose CIE status was decided but not yet reported, as the specification says, while a teardown reports the CIE status. A send behind packets in flight, after a walk that found the tail reported received, arms the retransmit timer for the present, which costs one extra walk each time. The bound of 500 ns on a late resend, probe or query in Loss recovery comes from the 70 to 140 ns seen in tests, not from a worst-case count. The table of ending NACKs, the compares in the scheduler's build stage (which widen its event context RAM by 28 bits for the retry receipt), the ITT read of a resent copy and the receipt count in loss recovery have not been synthesized. |
 | ACK build | An ACK-class packet built just before the transmit stream stalls waits out the stall, because a header offered on the stream cannot change. While an ACK is owed and the stream stalls, no data event starts, so the output queue no longer fills during a stall. Unpaced data packets take their T1 when they are built, so their T1 leaves out any wait behind a stalled stream. The residence subtraction in front of the stream register has not been timed. |
 | pacing rules | A set-up takes its connection out of the calendar, where each connection has two places. After two set-ups within one horizon (32.768 us) that each found it waiting, its next paced push waits for the first old slot, at most one horizon late. The calendar's link and place RAMs have not been synthesized. A header decided while its connection's previous header still waits in the release buffer carries the previous T1 plus the interval, which is early by as much as the previous header left late. Connections paced beyond the calendar are woken by a sweep every 16.384 us, whose load was not measured. The far mark and the blocked mark of the rate table (2,048 bits each at 2,048 connections) are flops, against the rule that an indexed array over 1,024 bits sits in a RAM macro, and have not been synthesized. The far mark changes the scheduler's design and has not had a design review. |
 | tags and counters | After power-up the TTT tag RAM holds unknown values and the init sweep steps them, so a gate-level run from X would deliver unknown tags, and a netlist test that answers deliveries needs that RAM preloaded. A drop or stale-timer event that the counter carry holds back can land a few cycles after a counter clear. When the NACK list empties between a NACK query and its answer, `NK_NONE_PENDING` is sent with no ACK owed for it. A NACK that arrives while an ACK sample waits for its retriggered rate event turns the stored sample into a NACK sample, so the increase of that ACK is lost. |
