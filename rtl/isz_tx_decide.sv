@@ -535,6 +535,8 @@ module isz_tx_decide #(
   logic [1:0] copy_desc_due;
   logic       copy_known;
   pidx_t      copy_idx;
+  pidx_t      copy_arrived;
+  pidx_t      copy_read_idx;
   logic       read_copy_now;
 
   assign read_ready = read_ptr != plan_ptr;
@@ -547,10 +549,10 @@ module isz_tx_decide #(
   assign desc_read_idx = read_idx.desc;
   assign ttt_read_valid = read_ready && read_need.ttt && !read_done.ttt && ttt_credit;
   assign ttt_read_idx    = read_idx.ttt;
-  assign read_copy_now = read_need.copy && !read_done.copy && copy_known;
+  assign read_copy_now = read_need.copy && !read_done.copy && (copy_known || copy_desc_due[1]);
   assign itt_read_valid  = read_ready && (read_rnr_now ? rnr_credit :
       ((read_need.candidate && !read_done.candidate) || read_copy_now) && candidate_credit);
-  assign itt_read_idx    = read_rnr_now ? read_idx.rnr : read_need.copy ? copy_idx :
+  assign itt_read_idx    = read_rnr_now ? read_idx.rnr : read_need.copy ? copy_read_idx :
                                                                           read_idx.candidate;
   assign rnr_issue = itt_read_accept && read_rnr_now;
   assign candidate_issue = itt_read_accept && !read_rnr_now;
@@ -567,7 +569,12 @@ module isz_tx_decide #(
   assign read_finished = read_ready && (read_done_next | ~read_need) == '1;
 
   // Take the transaction index of a resent copy as its descriptor arrives, two cycles after the
-  // read. An index beyond the pool, which only pull data carries, reads entry zero instead.
+  // read, and read the entry in that cycle when the port is free. An index beyond the pool, which
+  // only pull data carries, reads entry zero instead.
+  assign copy_arrived = 32'(desc_rsp_rdata.st.itt_idx) < pool_entries(CFG) ?
+      desc_rsp_rdata.st.itt_idx : '0;
+  assign copy_read_idx = copy_desc_due[1] ? copy_arrived : copy_idx;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_desc_due <= '0;
@@ -580,10 +587,7 @@ module isz_tx_decide #(
   end
 
   always_ff @(posedge clk) begin
-    if (copy_desc_due[1]) begin
-      copy_idx <= 32'(desc_rsp_rdata.st.itt_idx) < pool_entries(CFG) ? desc_rsp_rdata.st.itt_idx :
-                                                                       '0;
-    end
+    if (copy_desc_due[1]) copy_idx <= copy_arrived;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
