@@ -438,7 +438,7 @@ Transmit event (``isz_tx_sched``)
    pool blocked (pool-wait list of the class).
 
    A resend or probe event reads the ITT entry named by the descriptor once
-   the descriptor has arrived, which adds three cycles to its read stage.
+   the descriptor has arrived, which adds two cycles to its read stage.
    A push copy is resent only while that entry is ``ITT_SENT`` with the
    copy's connection, RSN, PSN and attempt. An RNR or ending NACK moves the
    entry on when the receive processor decides it, a retry raises its
