@@ -2368,9 +2368,6 @@ KNOWN_ISSUES = {
         "cycles before the timeout resend leaves at its pacing time lets the push copy leave at "
         "that time, 9 to 28 cycles after the NACK, and the resync waits one more interval "
         "(7 of 16 leads)",
-    "test_cie_nack_during_deep_resends": "while pushes 1 to 22 are resent one per 1 us interval "
-        "and push 8 waits for its RNR retry, the push named by the first of two CIE NACKs (18, "
-        "19 or 20) is resent 5,541 to 6,347 cycles after its NACK, when the resends reach it",
 }
 
 
