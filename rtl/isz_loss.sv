@@ -104,11 +104,13 @@ module isz_loss #(
   localparam int WAKE_LEVEL_W = $clog2(WAKE_DEPTH + 1);
   localparam logic [2:0] FINISH_LAST = 3'd5;
 
-  // A resumed walk goes on from the scan cursor that its walk before it left
+  // A resumed walk goes on from the scan cursor that its walk before it left. A sweep walk scans
+  // past every kept descriptor to the tail.
   typedef struct packed {
     conn_t    conn;
     logic     fire;
     logic     resume;
+    logic     sweep;
     fu_note_t note;
   } loss_evt_t;
 
@@ -432,6 +434,8 @@ module isz_loss #(
   logic                             scan_ran;
   logic                             scan_cut;
   pidx_t                            scan_ttt_idx;
+  logic                             tail_sweep;
+  logic                             sweep_due;
 
   // Newest PSN the peer reports received in each window, and one past it. Two stages, because
   // they are first used as the walk ends, no earlier than the fourth cycle after the load.
@@ -525,10 +529,10 @@ module isz_loss #(
   // window, because first copies leave in PSN order and an ACK lost before it may have carried
   // that echo. It holds as well while the other window reports a PSN past a hole, because that
   // PSN may lie behind. A held copy carries its hold end. A NACK's receipt moves no echo, so a
-  // walk that carries a receipt steps past every kept one.
+  // walk that carries a receipt steps past every kept one, and so does a sweep walk.
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic pass_kept(desc_t entry);
-    return entry.dyn.order_hold || evt.note.receipt.valid ||
+    return entry.dyn.order_hold || evt.note.receipt.valid || evt.sweep ||
         (sampled && t1_before_eq(entry.dyn.send_t1, work.snd.rack_t1)) ||
         later_reported(entry.st.psn, entry.st.req_window) ||
         (entry.st.req_window ? data_any : req_any);
@@ -556,6 +560,13 @@ module isz_loss #(
       !scan_linking && ops_done && free_room && scan_idx != work.snd.send_order.tail &&
       steps != 4'(MAX_STEPS - 1);
   assign decide = state == S_WALK && cur_valid && ops_done && !walk_end && free_room;
+
+  // Sweep to a reported tail that a stopped scan did not reach. A tail reported by a base alone
+  // (a pull request by req_base, or a retry by ack_base) lets pass_kept pass nothing ahead of it.
+  // A sweep walk starts no further sweep, because a tail held as the cursor would re-queue it
+  // forever.
+  assign tail_sweep = state == S_TAIL && tail_read && desc_rsp_valid && !scan_ahead &&
+      judge_received && stopped && !failed && !evt.sweep;
   // A copy refused for order is resent when its hold ends, and never found lost before
   assign hold_lost = !cur_received && cur.dyn.order_hold && cur_hold_over;
   assign rack_lost = !cur_received && !cur.dyn.order_hold && cur_before_rack && cur_expired;
@@ -755,6 +766,7 @@ module isz_loss #(
       scan_ran      <= 1'b0;
       scan_cut      <= 1'b0;
       scan_ahead    <= 1'b0;
+      sweep_due     <= 1'b0;
       tail_read     <= 1'b0;
       tail_done     <= 1'b0;
       tail_issued   <= 1'b0;
@@ -809,6 +821,7 @@ module isz_loss #(
         scan_ran <= 1'b0;
         scan_cut <= 1'b0;
         scan_ahead <= 1'b0;
+        sweep_due <= 1'b0;
         tail_done <= 1'b0;
         fetch_pending <= load_view.snd.send_order.valid && !(head_read && desc_req_ready);
         walk_end <= !load_view.snd.send_order.valid;
@@ -1031,6 +1044,10 @@ module isz_loss #(
           // Read the send time of the tail, from which the probe wait runs
           // Wait as well for the TTT free of pull data that the scan freed last
           S_TAIL: begin
+            if (tail_sweep) begin
+              sweep_due <= 1'b1;
+              more      <= 1'b1;
+            end
             if (desc_req_valid && desc_req_ready) tail_issued <= 1'b1;
             if (desc_rsp_valid) scan_ahead <= 1'b0;
             if (desc_rsp_valid && !scan_ahead) tail_done <= 1'b1;
@@ -1104,9 +1121,10 @@ module isz_loss #(
       end
 
       S_TAIL: begin
-        // Leave the cursor at the last kept descriptor of a scan that ran out of steps
+        // Leave the cursor at the last kept descriptor of a scan that ran out of steps or that
+        // stopped short of a reported tail
         if (scan_ran) begin
-          work.snd.scan_valid <= scan_cut;
+          work.snd.scan_valid <= scan_cut || sweep_due || tail_sweep;
           work.snd.scan_from  <= scan_prev;
         end
 
@@ -1323,7 +1341,8 @@ module isz_loss #(
   assign requeue_push    = rel_valid && active && more;
   assign requeue_in.conn = evt.conn;
   assign requeue_in.fire = 1'b0;
-  assign requeue_in.resume = scan_cut || (evt.resume && !scan_ran);
+  assign requeue_in.resume = scan_cut || (sweep_due && scan_ran) || (evt.resume && !scan_ran);
+  assign requeue_in.sweep = sweep_due || evt.sweep;
   // Keep the walk's receipt, whose retry may lie in the part left to walk
   always_comb begin
     requeue_in.note         = '0;
@@ -1477,6 +1496,10 @@ module isz_loss #(
   a_hold_counted :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       load && load_view.snd.ended_hold |-> load_view.snd.receipt_walks != '0);
+
+  a_sweep_reaches_tail :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      scan_go && scan_end && evt.sweep |-> scan_last || steps == 4'(MAX_STEPS - 1));
 
   a_walk_lock_held :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cw_req_valid |-> active);

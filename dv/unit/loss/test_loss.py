@@ -1295,6 +1295,79 @@ async def loss_no_probe_after_tail_freed(dut):
     assert ctx["snd"]["probe_pending"] == 0 and tb.out["wake"][wakes:] == []
     assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[0]]
 
+@cocotb.test()
+async def loss_sweep_to_reported_tail(dut):
+    """A tail reported by a base alone, behind a kept push sent after the newest echo, is freed
+    by one re-queued sweep walk: a pull request by req_base, and a retry by ack_base. A walk
+    whose tail is not reported is not re-queued."""
+    tb = LossHarness(dut, seed=24, conns=8, backpressure=0.2)
+    await tb.start()
+    t1 = tb.now() & 0xFFFFFFFF
+
+    cocotb.log.info("pushes H, J and K then pull request R, J and R reported, echoing J")
+    calls = len(tb.cw_calls)
+    active(tb, 1, srtt=1000, rack_t1=t1 + 1, rack_rtt=100)
+    idxs = tb.send_list(1, [
+        dict(st=dict(psn=60), dyn=dict(send_t1=t1)),
+        dict(st=dict(psn=61), dyn=dict(send_t1=t1 + 1)),
+        dict(st=dict(psn=62), dyn=dict(send_t1=t1 + 2)),
+        dict(st=dict(psn=7, ptype=E["PT_PULL_REQ"], req_window=1), dyn=dict(send_t1=t1 + 3)),
+    ])
+    tb.set_ctx(1, peer=dict(rcv_base=60, ack_base=60, rcv_bitmap=0b10, req_base=8))
+    tb.follow_up(1)
+    await tb.settle()
+    ctx = tb.get_ctx(1)
+    cocotb.log.info("freed %s over %d walks", tb.desc_freed, len(tb.cw_calls) - calls)
+    assert tb.desc_freed == [idxs[1], idxs[3]]
+    assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[0], idxs[2]]
+    assert len(tb.cw_calls) == calls + 2
+
+    t1 = tb.now() & 0xFFFFFFFF
+    cocotb.log.info("an RNR retry sent last and reported only by ack_base")
+    tb.desc_freed.clear()
+    calls = len(tb.cw_calls)
+    active(tb, 2, srtt=1000, rack_t1=(t1 - 10) & 0xFFFFFFFF, rack_rtt=100)
+    idxs = tb.send_list(2, [
+        dict(st=dict(conn=2, psn=70), dyn=dict(send_t1=t1)),
+        dict(st=dict(conn=2, psn=71), dyn=dict(send_t1=t1 + 1)),
+        dict(st=dict(conn=2, psn=69), dyn=dict(send_t1=t1 + 2, retry=1, attempt=1)),
+    ], first=8)
+    tb.set_ctx(2, peer=dict(rcv_base=70, ack_base=70))
+    tb.follow_up(2)
+    await tb.settle()
+    ctx = tb.get_ctx(2)
+    cocotb.log.info("freed %s over %d walks", tb.desc_freed, len(tb.cw_calls) - calls)
+    assert tb.desc_freed == [idxs[2]]
+    assert list_order(tb, ctx["snd"]["send_order"]) == idxs[:2]
+    assert ctx["snd"]["send_order"]["tail"] == idxs[1]
+
+    t1 = tb.now() & 0xFFFFFFFF
+    cocotb.log.info("a pull request reported behind twelve kept pushes, the sweep resuming from "
+                    "the cursor")
+    tb.desc_freed.clear()
+    calls = len(tb.cw_calls)
+    active(tb, 3, srtt=1000, rack_t1=t1 + 1, rack_rtt=100)
+    descs = [dict(st=dict(conn=3, psn=80 + p), dyn=dict(send_t1=t1 + p)) for p in range(14)]
+    descs.append(dict(st=dict(conn=3, psn=20, ptype=E["PT_PULL_REQ"], req_window=1),
+                      dyn=dict(send_t1=t1 + 14)))
+    idxs = tb.send_list(3, descs, first=12)
+    tb.set_ctx(3, peer=dict(rcv_base=80, ack_base=80, rcv_bitmap=0b10, req_base=21))
+    tb.follow_up(3)
+    await tb.settle()
+    ctx = tb.get_ctx(3)
+    cocotb.log.info("freed %s over %d walks", tb.desc_freed, len(tb.cw_calls) - calls)
+    assert tb.desc_freed == [idxs[1], idxs[14]]
+    assert list_order(tb, ctx["snd"]["send_order"]) == [idxs[0]] + idxs[2:14]
+    assert ctx["snd"]["scan_valid"] == 0
+
+    cocotb.log.info("a kept tail leaves the walk alone")
+    tb.desc_freed.clear()
+    calls = len(tb.cw_calls)
+    tb.follow_up(2)
+    await tb.settle()
+    assert tb.desc_freed == [] and len(tb.cw_calls) == calls + 1
+
+
 def test_loss():
     sources = runner.read_filelist("isz_loss.f") + [str(HERE / "tb_loss.sv")]
     runner.run("tb_loss", "test_loss", sources, "rx_loss/loss", test_dir=HERE)
