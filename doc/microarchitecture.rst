@@ -637,6 +637,13 @@ ACK follow-up (``isz_loss``)
    stream therefore reads nothing past its head. A NACK moves no echo, so a
    walk that carries a receipt goes past every kept descriptor.
 
+   A scan that stops short of the tail still reads the tail for the probe.
+   When the peer reports that tail received by a base alone, as a pull
+   request by ``req_base`` or a retry by ``ack_base``, none of these tests
+   lets the scan reach it. The walk then re-queues itself as a sweep, which
+   resumes from its cursor and goes past every kept descriptor to the tail.
+   A sweep walk starts no further sweep.
+
    Both parts share the eight steps of one lock. A walk that runs out of
    steps behind the head where it would go on re-queues itself and leaves a
    cursor at the last kept descriptor it read (``scan_valid`` and
@@ -646,7 +653,8 @@ ACK follow-up (``isz_loss``)
    the first seven. A walk that a follow-up or a fire starts scans from the
    head, because its peer state may report descriptors ahead of the cursor.
    The head walk drops the cursor when it pops the cursor's descriptor, and
-   a scan leaves the cursor set only when it ran out of steps. A run of kept
+   a scan leaves the cursor set only when it ran out of steps or starts a
+   sweep. A run of kept
    descriptors that pass these tests, such as pull requests sent before the
    newest echo, is therefore read again by every follow-up.
 

@@ -134,7 +134,7 @@ marked test whose harness does not build or whose simulation crashes still fails
 | timer arms | Every timer request carries an order stamp taken when it is queued, and the wheel takes the oldest of its four sources first, so an arm and a cancel of one timer reach it in the order of the locks they were decided under (`dv/unit/timer_wheel` `test_arm_order`). That each unit queues its request before it releases its lock was checked by reading the RTL, not by an assertion, and the order test models the four queues rather than the real units. An immediate arm can still be pushed back by an arm for a later deadline decided under a later lock, which delays the walk to that deadline. The stamp merge and the two-bit pool-wait membership have not been synthesized or timed. |
 | order-wait NACK on the retransmit list | Found by reading the RTL: an order-wait NACK for a copy already on the retransmit list does not hold it. |
 | loss recovery, read | Pull data on the retransmit list that the peer reports received is freed only after its resend, because the send-order walk frees its TTT entry, and a follow-up looks at no more than eight entries of the retransmit list. |
-| descriptor frees | The scan behind a kept send-order head stops at a kept descriptor that was sent after the newest echo and lies at or above the newest PSN reported in its window, unless the walk carries a receipt or the other window reports a PSN past a hole. A reported descriptor behind it then waits for a later ACK or for the head to move. That happens to a descriptor of the other window that is reported by its base alone, and to a retry reported only by the acknowledged base, and no test covers either case. `test_window_edge_loss` (`dv/top/test_lossy.py`) reaches a data window peak of 126 at its seed, exactly its limit, and 110 to 126 at seeds 1102 to 1110 (mean 120.1, against 115.3 before the scan passed kept runs), so it passes at its own seed only. The walk's reads ahead put the descriptor response's next link, and the head of the loaded context view, on the descriptor request address in the same cycle. Neither path has been synthesized or timed. |
+| descriptor frees | The scan behind a kept send-order head stops at a kept descriptor that was sent after the newest echo and lies at or above the newest PSN reported in its window, unless the walk carries a receipt, the other window reports a PSN past a hole, or the send-order tail is reported received, which starts a sweep to the tail. A descriptor reported by a base alone (a pull request by `req_base`, or a retry by `ack_base`) that is not the tail therefore waits for a later ACK or for the head to move while the tail is unreported. The walks that sweeps add under load have not been measured. `test_window_edge_loss` (`dv/top/test_lossy.py`) reaches a data window peak of 126 at its seed, exactly its limit, and 110 to 126 at seeds 1102 to 1110 (mean 120.1, against 115.3 before the scan passed kept runs), so it passes at its own seed only. The walk's reads ahead put the descriptor response's next link, and the head of the loaded context view, on the descriptor request address in the same cycle. Neither path has been synthesized or timed. |
 | order-wait slot | `test_order_wait_slot` (`dv/top/test_lossy.py`) fails: the target keeps one order-wait NACK per connection, and a second refusal before the NACK is built replaces the first. The first copy is then never held, RACK finds each of its copies lost, and at a retransmit limit of 2 its push completes `RETRY_EXHAUSTED`, after which the target delivers the next RSN. The specification allows the replacement (Receiving), which breaks the promise of Order-wait NACK that waiting does not exhaust a copy. The same overwrite happens twice in `test_retransmit_limit`, whose copies are resent before the limit. |
 | follow-up places | Every ACK with a retry receipt and every RNR or CIE NACK reserves a follow-up place, and two receipts never merge, so in a burst of such packets the receive stream runs at the rate loss recovery takes follow-ups (one per 16 to 38 cycles in its unit test) against one receive event every 4 cycles. No top-level test measures this. |
 | order-wait note | Found by reading the RTL: the order-wait step of loss recovery writes the hold into a descriptor it read a few cycles earlier under the same lock. A descriptor freed by an earlier walk and reallocated in between would take that write. That needs a nearly empty pool, and no test reaches it. |
