@@ -1183,9 +1183,6 @@ async def test_retry_freed_by_ack_base_behind_kept_push(dut):
 
 # Known issues of the design, each with what it shows
 KNOWN_ISSUES = {
-    "test_pull_request_freed_behind_kept_push": "pull request R, reported by req_base alone, "
-        "stays allocated behind kept push K: DESC_LEVEL shows 3 descriptors in use 2,000 cycles "
-        "after the EACK, expected 2 (H and K)",
     "test_pull_request_freed_behind_kept_push_and_later": "with 1 or 3 pushes sent after pull "
         "request R, R stays allocated behind kept push K: 4 and 6 descriptors in use 2,000 "
         "cycles after the EACK, expected 3 and 5",
