@@ -490,12 +490,14 @@ Transmit event (``isz_tx_sched``)
    build. A packet built while a pacing time is pending goes through the
    release buffer even when the connection is no longer paced, and so does a
    packet built while an earlier header of its connection still waits there.
-   The decision looks up the connection in the release buffer at its grant,
-   and the lock keeps another header of the connection from entering before
-   the build. The head of the release buffer also waits while a data header
-   of its connection is still in the direct queue, which happens when a
-   connection becomes paced while the stream stalls. Headers of one
-   connection therefore leave in the order they were built.
+   The decision looks up the connection and its generation in the release
+   buffer at its grant, and the lock keeps another header of the connection
+   from entering before the build. The head of the release buffer also waits
+   while a data header of its connection is still in the direct queue, which
+   happens when a connection becomes paced while the stream stalls. Headers of
+   one generation of a connection therefore leave in the order they were
+   built. A header left by an earlier generation still leaves at its own
+   pacing time, but it holds no header of a later one, which can leave first.
 
    A connection whose next pacing time lies more than three quarters of the
    calendar's horizon ahead is not put in the calendar, where no wake can

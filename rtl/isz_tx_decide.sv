@@ -37,6 +37,7 @@ module isz_tx_decide #(
     input  isz_tx_pkg::rate_t                            rate_read,
     input  isz_tx_pkg::pace_next_t                       pace_read,
     output isz_pkg::conn_t                               hold_conn,
+    output isz_pkg::gen_t                                hold_gen,
     input  logic                                         hold_found,
     input  logic                                         res_valid,
     input  isz_tx_pkg::rate_result_t                     res,
@@ -269,6 +270,7 @@ module isz_tx_decide #(
   assign rate_read_valid = gnt_valid;
   assign rate_read_conn  = gnt_conn;
   assign hold_conn       = gnt_conn;
+  assign hold_gen        = gnt_ctx.ctl.gen;
   assign fresh_rate      = res_valid && res.conn == slot_conn[loading_index] ? res.rate : rate_read;
   assign taken_ctx       = take_ctx(gnt_ctx);
 

@@ -37,7 +37,13 @@ module isz_tx_out (
     output isz_pkg::conn_t                gap_conn,
     input  isz_tx_pkg::depart_t           gap,
     input  isz_pkg::conn_t                hold_conn,
-    output logic                          hold_found
+    input  isz_pkg::gen_t                 hold_gen,
+    output logic                          hold_found,
+    // Set-up is read by the order check only
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                          setup_valid,
+    input  isz_pkg::conn_t                setup_conn
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   import isz_pkg::*;
@@ -108,6 +114,7 @@ module isz_tx_out (
       .gap_conn       (gap_conn),
       .gap            (gap),
       .hold_conn      (hold_conn),
+      .hold_gen       (hold_gen),
       .hold_found     (hold_found)
   );
 
@@ -202,8 +209,9 @@ module isz_tx_out (
 
   // Note the connection of every data header in the direct queue. A connection's next header goes
   // to the release buffer when it becomes paced, so it could pass one that waits here behind a
-  // stalled stream. No header of a connection enters the direct queue while one waits in the
-  // release buffer, so every match is older.
+  // stalled stream. No header of a connection enters the direct queue while one of its
+  // generation waits in the release buffer, so every match of that generation is older. A match
+  // of a later generation holds the release head only until the direct queue passes it.
   localparam int DIRECT_PTR_W = $clog2(DIRECT_SPACE);
 
   logic     [DIRECT_SPACE-1:0] direct_data;
@@ -414,6 +422,8 @@ module isz_tx_out (
   // Follow the data headers of each connection and window in the order they are built, which
   // is the order of their pushes here, and check that they go on the stream in that order.
   // A header is named by its type, PSN, RSN and attempt, because the release buffer rewrites T1.
+  // Every set-up of a connection starts a new epoch, and a header need only follow the earlier
+  // headers of its own epoch, because a new generation is not held behind an old one.
   localparam int ORDER_KEYS = 2 * (1 << CONN_W);
 
   typedef logic [$clog2(ORDER_KEYS)-1:0] order_key_t;
@@ -433,6 +443,12 @@ module isz_tx_out (
     return {header.src_conn[CONN_W-1:0], header.req_window};
   endfunction
 
+  function automatic conn_t order_conn(beat_t beat);
+    hdr_data_t header;
+    header = hdr_data_t'(beat);
+    return header.src_conn[CONN_W-1:0];
+  endfunction
+
   function automatic order_name_t order_name(beat_t beat);
     hdr_data_t header;
     header = hdr_data_t'(beat);
@@ -441,31 +457,57 @@ module isz_tx_out (
   // verilator lint_on UNUSEDSIGNAL
 
   order_name_t built_order[ORDER_KEYS][$];
+  int unsigned built_epoch[ORDER_KEYS][$];
+  int unsigned conn_epoch [1 << CONN_W];
   beat_t       built_beat;
   beat_t       leave_beat;
   logic        built_valid;
   logic        leave_valid;
   logic        leave_in_order;
+  int          leave_index;
 
   assign built_valid = (direct_valid && push_first && is_data(direct_beat.data)) || paced_valid;
   assign built_beat  = paced_valid ? paced_beat.data : direct_beat.data;
   assign leave_valid = out_push && (release_pop || !in_packet) && is_data(out_beat.data);
   assign leave_beat  = out_beat.data;
 
+  // Find the leaving header among the first headers of each epoch
+  function automatic int first_of_epoch(order_key_t key, order_name_t name);
+    logic seen;
+    for (int k = 0; k < built_order[key].size(); k++) begin
+      seen = 1'b0;
+      for (int i = 0; i < k; i++) seen = seen || built_epoch[key][i] == built_epoch[key][k];
+      if (!seen && built_order[key][k] == name) return k;
+    end
+    return -1;
+  endfunction
+
   always_comb begin
+    leave_index    = -1;
     leave_in_order = 1'b1;
     if (leave_valid) begin
-      leave_in_order = built_order[order_key(leave_beat)].size() != 0 &&
-          built_order[order_key(leave_beat)][0] == order_name(leave_beat);
+      leave_index    = first_of_epoch(order_key(leave_beat), order_name(leave_beat));
+      leave_in_order = leave_index >= 0;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int k = 0; k < ORDER_KEYS; k++) built_order[k].delete();
+      for (int k = 0; k < ORDER_KEYS; k++) begin
+        built_order[k].delete();
+        built_epoch[k].delete();
+      end
+      for (int c = 0; c < (1 << CONN_W); c++) conn_epoch[c] <= 0;
     end else begin
-      if (leave_valid && leave_in_order) void'(built_order[order_key(leave_beat)].pop_front());
-      if (built_valid) built_order[order_key(built_beat)].push_back(order_name(built_beat));
+      if (leave_valid && leave_in_order) begin
+        built_order[order_key(leave_beat)].delete(leave_index);
+        built_epoch[order_key(leave_beat)].delete(leave_index);
+      end
+      if (built_valid) begin
+        built_order[order_key(built_beat)].push_back(order_name(built_beat));
+        built_epoch[order_key(built_beat)].push_back(conn_epoch[order_conn(built_beat)]);
+      end
+      if (setup_valid) conn_epoch[setup_conn] <= conn_epoch[setup_conn] + 1;
     end
   end
 

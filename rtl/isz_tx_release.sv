@@ -19,6 +19,7 @@ module isz_tx_release (
     output isz_pkg::conn_t                          gap_conn,
     input  isz_tx_pkg::depart_t                     gap,
     input  isz_pkg::conn_t                          hold_conn,
+    input  isz_pkg::gen_t                           hold_gen,
     output logic                                    hold_found
 );
 
@@ -66,6 +67,7 @@ module isz_tx_release (
   slots_t slot_moved;
   slot_t  slot_pred    [DEPTH];
   conn_t  slot_conn    [DEPTH];
+  gen_t   slot_gen     [DEPTH];
   wait_t  slot_wait    [DEPTH];
   slots_t older_than   [DEPTH];
 
@@ -118,7 +120,8 @@ module isz_tx_release (
   assign departing       = depart_valid ? slots_t'(1) << depart_slot : '0;
   assign depart_last     = !slot_followed[depart_slot];
 
-  // Find the youngest entry of the same connection, which the new one waits behind
+  // Find the youngest entry of the same connection and generation, which the new one waits
+  // behind. A header of an earlier generation leaves on its own time and holds no new one.
   slots_t pred_hits;
   slot_t  pred_slot;
   logic   pred_found;
@@ -128,20 +131,23 @@ module isz_tx_release (
     pred_slot = '0;
     for (int j = 0; j < DEPTH; j++) begin
       pred_hits[j] = slot_valid[j] && !departing[j] && !slot_followed[j] &&
-                     slot_conn[j] == paced_beat.conn;
+                     slot_conn[j] == paced_beat.conn && slot_gen[j] == paced_beat.gen;
       if (pred_hits[j]) pred_slot = slot_t'(j);
     end
   end
 
   assign pred_found = |pred_hits;
-  assign insert_after_depart = depart_valid && depart_conn == paced_beat.conn;
+  assign insert_after_depart = depart_valid && depart_conn == paced_beat.conn &&
+                               depart_gen == paced_beat.gen;
 
-  // Tell the scheduler whether a connection still has a header here, departing and entering
-  // ones included
+  // Tell the scheduler whether a connection's generation still has a header here, departing
+  // and entering ones included
   always_comb begin
-    hold_found = paced_valid && paced_beat.conn == hold_conn;
+    hold_found = paced_valid && paced_beat.conn == hold_conn && paced_beat.gen == hold_gen;
     for (int j = 0; j < DEPTH; j++) begin
-      if (slot_valid[j] && slot_conn[j] == hold_conn) hold_found = 1'b1;
+      if (slot_valid[j] && slot_conn[j] == hold_conn && slot_gen[j] == hold_gen) begin
+        hold_found = 1'b1;
+      end
     end
   end
 
@@ -313,6 +319,7 @@ module isz_tx_release (
     for (int j = 0; j < DEPTH; j++) begin
       if (insert && insert_slot == slot_t'(j)) begin
         slot_conn[j]  <= paced_beat.conn;
+        slot_gen[j]   <= paced_beat.gen;
         slot_wait[j]  <= paced_beat.due[WAIT_W-1:0];
         slot_pred[j]  <= pred_slot;
         older_than[j] <= slot_valid & ~departing;
@@ -462,7 +469,7 @@ module isz_tx_release (
   always_comb begin
     for (int j = 0; j < DEPTH; j++) begin
       same_conn_older[j] = slot_valid[j] && slot_conn[j] == slot_conn[pick_slot] &&
-                           older_than[pick_slot][j];
+                           slot_gen[j] == slot_gen[pick_slot] && older_than[pick_slot][j];
     end
   end
 

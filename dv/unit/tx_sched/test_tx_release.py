@@ -26,17 +26,19 @@ LATE_NS = 64
 DATA_LSB = 64 + 32 + CONN_W + PACE_W
 IDENT_W = 28
 T1_LSB = 120
+GEN_LSB = DATA_LSB + 256
+GEN_W = 8
 
 
 def t1_before_eq(a, b):
     return ((b - a) % T1_MOD) < (1 << 31)
 
 
-def paced_value(ident, due, conn, interval):
+def paced_value(ident, due, conn, interval, gen=0):
     """Pack a paced header with its identity in the beat data and its due time as its T1."""
     due %= T1_MOD
-    return ((ident | due << T1_LSB) << DATA_LSB | due << (CONN_W + PACE_W) | conn << PACE_W
-            | interval)
+    return (gen << GEN_LSB | (ident | due << T1_LSB) << DATA_LSB | due << (CONN_W + PACE_W)
+            | conn << PACE_W | interval)
 
 
 def paced_fields(value):
@@ -46,6 +48,7 @@ def paced_fields(value):
         "due": value >> (CONN_W + PACE_W) & (T1_MOD - 1),
         "conn": value >> PACE_W & ((1 << CONN_W) - 1),
         "interval": value & ((1 << PACE_W) - 1),
+        "gen": value >> GEN_LSB & ((1 << GEN_W) - 1),
     }
 
 
@@ -70,6 +73,8 @@ class Bench:
         self.inserted_at = {}
         self.popped_at = {}
         self.conn_of = {}
+        self.hold_gens = (0,)
+        self.hold_seen = 0
         self.t1_moved = 0
         self.errors = []
 
@@ -87,14 +92,15 @@ class Bench:
         dut.head_pop.value = 0
         dut.gap.value = 0
         dut.hold_conn.value = 0
+        dut.hold_gen.value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         await FallingEdge(dut.clk)
 
-    def add(self, conn, due, interval):
+    def add(self, conn, due, interval, gen=0):
         ident = self.inserted + len(self.pending) + 1
-        self.pending.append((ident, conn, due % T1_MOD, interval))
+        self.pending.append((ident, conn, due % T1_MOD, interval, gen))
 
     async def step(self):
         """Drive one cycle from its falling edge and check what the buffer did."""
@@ -110,19 +116,21 @@ class Bench:
             popped = paced_fields(int(dut.head.value))
         dut.head_pop.value = int(popped is not None)
 
-        # Ask whether a connection still has a header here
+        # Ask whether a connection's generation still has a header here
         hold_conn = self.rng.randrange(16)
+        hold_gen = self.rng.choice(self.hold_gens)
         dut.hold_conn.value = hold_conn
+        dut.hold_gen.value = hold_gen
 
         # Insert while a place is free, as the reservation guarantees
         insert = bool(self.pending) and int(dut.level.value) < DEPTH
         if insert:
-            ident, conn, due, interval = self.pending.popleft()
+            ident, conn, due, interval, gen = self.pending.popleft()
             dut.paced_valid.value = 1
-            dut.paced_beat.value = paced_value(ident, due, conn, interval)
-            self.order.setdefault(conn, deque()).append(ident)
+            dut.paced_beat.value = paced_value(ident, due, conn, interval, gen)
+            self.order.setdefault((conn, gen), deque()).append(ident)
             self.inserted_at[ident] = self.cycle
-            self.conn_of[ident] = conn
+            self.conn_of[ident] = (conn, gen)
             self.inserted += 1
         else:
             dut.paced_valid.value = 0
@@ -131,15 +139,22 @@ class Bench:
         await ReadOnly()
         if insert and not int(dut.paced_ready.value):
             self.fail(f"cycle {self.cycle}: insert without a free place")
-        held = any(c == hold_conn and self.popped_at.get(ident, self.cycle) + 1 >= self.cycle
-                   for ident, c in self.conn_of.items())
+        held = any(key == (hold_conn, hold_gen) and
+                   self.popped_at.get(ident, self.cycle) + 1 >= self.cycle
+                   for ident, key in self.conn_of.items())
+        self.hold_seen += int(held)
         if int(dut.hold_found.value) != held:
             self.fail(f"cycle {self.cycle}: hold_found {int(dut.hold_found.value)} for conn "
-                      f"{hold_conn}, expected {int(held)}")
+                      f"{hold_conn} generation {hold_gen}, expected {int(held)}")
         conn = int(dut.gap_conn.value)
-        self.next_gap = 1 << 32 | self.table[conn] if conn in self.table else 0
+        if conn in self.table:
+            gen, earliest = self.table[conn]
+            self.next_gap = gen << 33 | 1 << 32 | earliest
+        else:
+            self.next_gap = 0
         if int(dut.depart_valid.value):
-            self.table[int(dut.depart_conn.value)] = int(dut.depart_earliest.value)
+            self.table[int(dut.depart_conn.value)] = (int(dut.depart_gen.value),
+                                                      int(dut.depart_earliest.value))
         if popped is not None:
             self.popped_at[popped["ident"]] = self.cycle
             self.depart(popped)
@@ -148,7 +163,7 @@ class Bench:
     def depart(self, head):
         """Check a header that goes on the stream in the next cycle."""
         leave = int((self.cycle + 1) * CYCLE_NS)
-        conn = head["conn"]
+        conn = (head["conn"], head["gen"])
         expected = self.order[conn].popleft()
         if head["ident"] != expected:
             self.fail(f"conn {conn}: header {head['ident']} left before {expected}")
@@ -195,6 +210,8 @@ class Bench:
                   f"{limit} cycles")
 
     def finish(self, name, late_limit=None):
+        if len(self.hold_gens) > 1 and not self.hold_seen:
+            self.fail(f"{name}: no lookup found a header, so the lookup went unchecked")
         late = sorted(self.late)
         worst = late[-1] if late else None
         cocotb.log.info("%s: %d headers, lateness after the later of the pacing time and the "
@@ -288,11 +305,40 @@ async def old_departure(dut):
     """A departure left in the table from long ago does not hold a new header."""
     bench = Bench(dut, seed=14)
     await bench.start()
-    bench.table[5] = (bench.now + (1 << 31) + 1000) % T1_MOD
+    bench.table[5] = (0, (bench.now + (1 << 31) + 1000) % T1_MOD)
     await bench.run(4)
     bench.add(5, bench.now + 30, 100)
     await bench.drain()
     bench.finish("old_departure", late_limit=LATE_NS)
+
+
+@cocotb.test()
+async def new_generation(dut):
+    """A header of a connection set up again passes the waiting header of its earlier generation."""
+    bench = Bench(dut, seed=17)
+    bench.hold_gens = (3, 4)
+    await bench.start()
+    await bench.run(4)
+
+    # Send two headers of generation 3 that leave 10 us apart
+    base = bench.now + 20
+    bench.add(6, base, 10_000, gen=3)
+    bench.add(6, base, 10_000, gen=3)
+    await bench.run(40)
+    cocotb.log.info("new generation: header 2 of generation 3 waits 10 us behind header 1")
+
+    # Set the connection up again and send at once, unpaced
+    bench.add(6, bench.now + 20, 0, gen=4)
+    bench.add(6, bench.now + 20, 0, gen=4)
+    await bench.run(100)
+    for ident in (3, 4):
+        late = bench.late_of.get(ident)
+        cocotb.log.info("new generation: header %d of generation 4 left %s ns late", ident, late)
+        if late is None or late > LATE_NS:
+            bench.fail(f"new generation: header {ident} left {late} ns late behind a header of "
+                       f"generation 3, limit {LATE_NS} ns")
+    await bench.drain()
+    bench.finish("new_generation")
 
 
 @cocotb.test()
