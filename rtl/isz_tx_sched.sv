@@ -281,6 +281,7 @@ module isz_tx_sched #(
   conn_t      gap_conn;
   depart_t    gap;
   conn_t      hold_conn;
+  gen_t       hold_gen;
   logic       hold_found;
 
   isz_tx_rate_table #(
@@ -369,6 +370,7 @@ module isz_tx_sched #(
       .rate_read       (rate_read),
       .pace_read       (pace_read),
       .hold_conn       (hold_conn),
+      .hold_gen        (hold_gen),
       .hold_found      (hold_found),
       .res_valid       (res_valid && init_done),
       .res             (result),
@@ -570,7 +572,10 @@ module isz_tx_sched #(
       .gap_conn        (gap_conn),
       .gap             (gap),
       .hold_conn       (hold_conn),
-      .hold_found      (hold_found)
+      .hold_gen        (hold_gen),
+      .hold_found      (hold_found),
+      .setup_valid     (setup_valid),
+      .setup_conn      (setup_conn)
   );
 
 `ifndef SYNTHESIS
