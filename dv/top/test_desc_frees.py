@@ -22,9 +22,9 @@ from env.harness import known_issue, run_harness  # noqa: E402
 from test_findings import set_params  # noqa: E402
 from test_lossy import Peer  # noqa: E402
 from test_review import wait_state, wait_until  # noqa: E402
-from test_sender_recovery import (PARAM_MAX, TIMER_SLACK_NS, ack, connect, deliver,  # noqa: E402
-                                  delivered, end_checks, nack, push, sent, since, start, succeeds,
-                                  txn_of, wait_completed, wait_cycles)
+from test_sender_recovery import (CYCLE_NS, PARAM_MAX, TIMER_SLACK_NS, ack, connect,  # noqa: E402
+                                  deliver, delivered, end_checks, nack, push, sent, since, start,
+                                  succeeds, txn_of, wait_completed, wait_cycles)
 from test_top import CFG  # noqa: E402
 
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
@@ -864,6 +864,78 @@ async def test_renacked_retry_behind_head(dut):
     await end_checks(env)
 
 
+# RNR NACKs of 32 connections with every ACK lost
+
+NACKED_CONNS = range(160, 192)
+NACKED_PUSHES = 8
+NACK_DELAY_US = 1000
+
+# Time within which the block frees the copies that the NACKs name, well short of the retry delay
+NACK_FREE_NS = 100_000
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_rnr_nacks_of_many_first_copies(dut):
+    """RNR NACKs of the 256 first copies of 32 connections, back to back and with no ACK, free
+    every copy long before the retries leave."""
+    env, rx = await quiet_start(dut, 7131)
+    text = "RNR NACKs of 256 first copies"
+    groups = []
+    for conn in NACKED_CONNS:
+        peer = await connect(env, conn)
+        firsts = [p for p, _ in await push(env, peer, NACKED_PUSHES)]
+        for packet in firsts:
+            delivered(env, peer, packet)
+        groups.append((peer, firsts))
+    count = len(groups) * NACKED_PUSHES
+    await check_free(env, CFG.pool - count, f"{text}: {count} first copies out")
+
+    # Send one NACK per connection in turn, a PSN at a time
+    nacks = [nack(peer, lay.NK_RNR, firsts[index], 0, delay=NACK_DELAY_US)
+             for index in range(NACKED_PUSHES) for peer, firsts in groups]
+    _, taken = await deliver(env, rx, nacks, f"{text}: {count} RNR NACKs, no ACK")
+    taken_ns = env.loop.now_ns()
+
+    # Wait for every first copy to be freed
+    level = await env.regs["u"].read_ok(reg.DESC_LEVEL)
+    while level != CFG.pool and env.loop.now_ns() - taken_ns < NACK_FREE_NS:
+        await wait_cycles(env, 200)
+        level = await env.regs["u"].read_ok(reg.DESC_LEVEL)
+    early = [(peer.conn, p.header.psn) for peer, firsts in groups for p in firsts
+             if len(sent(env, peer.conn, lay.PT_PUSH, p.header.psn)) > 1]
+    cocotb.log.info("%s: DESC_LEVEL %d of %d, %d ns after the last NACK was taken", text, level,
+                    CFG.pool, env.loop.now_ns() - taken_ns)
+    env.model.check(level == CFG.pool, f"{text}: DESC_LEVEL {level} {NACK_FREE_NS} ns after the "
+                    f"last NACK was taken, expected {CFG.pool} ({CFG.pool - level} first copies "
+                    "still held)")
+    env.model.check(not early, f"{text}: copies sent again before the retry delay "
+                    f"(connection, PSN) {early}")
+
+    # Take the retries after the delay
+    def retries():
+        return [[p for p, _ in sent(env, peer.conn, lay.PT_PUSH, first.header.psn)
+                 if p.header.attempt == 1] for peer, firsts in groups for first in firsts]
+
+    limit = int((NACK_DELAY_US * 1000 + NACK_FREE_NS) / CYCLE_NS)
+    await wait_until(env, lambda: all(retries()), limit, f"{text}: retries of attempt 1", step=200)
+    copies = [found[0] for found in retries()]
+    cocotb.log.info("%s: first retry %d cycles after the last NACK was taken", text,
+                    min(c for p, c in sent(env, groups[0][0].conn, lay.PT_PUSH)
+                        if p.header.attempt == 1) - taken)
+
+    # Acknowledge every push
+    txns = []
+    for (peer, firsts), index in zip(groups, range(0, count, NACKED_PUSHES)):
+        for retry in copies[index:index + NACKED_PUSHES]:
+            delivered(env, peer, retry, retry=1)
+        txns += [succeeds(env, peer, packet) for packet in firsts]
+        end = firsts[-1].header.psn + 1
+        env.feed.inject(ack(peer, end, end, copies[index + NACKED_PUSHES - 1].header.t1))
+    await wait_completed(env, txns, f"{text}: every push", limit_cycles=20_000)
+    await check_free(env, CFG.pool, f"{text}, all acknowledged")
+    await end_checks(env)
+
+
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def test_resync_behind_head(dut):
     """A resync after a CIE NACK behind an unreported push keeps its descriptor while its PSN
@@ -1054,7 +1126,11 @@ async def test_report_after_lost_ack(dut):
 # Pytest entries, one build of the single-instance harness for this module
 
 # Known issues of the design, each with what it shows
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_rnr_nacks_of_many_first_copies": "100 us after 256 RNR NACKs of first copies on 32 "
+        "connections, 200 of the 256 copies are still held (DESC_LEVEL 824 of 1024), and they "
+        "are freed only by the ACK of the retries",
+}
 
 
 def known(name):
@@ -1079,6 +1155,7 @@ TESTS = [
     "test_equal_base_reports_add_up",
     "test_retry_behind_head",
     "test_renacked_retry_behind_head",
+    "test_rnr_nacks_of_many_first_copies",
     "test_resync_behind_head",
     "test_run_ahead_of_report",
     "test_pull_requests_ahead",
