@@ -1534,6 +1534,163 @@ async def test_paced_t1_after_stall(dut):
     await finish(env, peer)
 
 
+# Loss recovery and set-up behind a long stall
+
+RACK_TIMERS = dict(rto_min=LOAD_TIMER_NS, probe_min=LOAD_TIMER_NS, lost_nack_timeout=LOAD_TIMER_NS)
+LONG_STALL_NS = 8000
+LONG_STALL_PUSHES = 8
+
+# Time after the last ACK in which a late resend would still show
+RESEND_WATCH_NS = 10_000
+
+SETUP_RTT_NS = 5000
+SETUP_PUSHES = 5
+
+# Time after the pacing time of push 4 of the old connection by which it has surely been decided
+DECIDED_NS = 500
+
+
+def resends_of(env, conn):
+    """Push copies after the first of each PSN, as (PSN, offer time)."""
+    seen = set()
+    again = []
+    for packet in sent_of(env, lay.PT_PUSH, conn):
+        psn = packet.header.psn
+        if psn in seen:
+            again.append((psn, packet.offer_ns))
+        seen.add(psn)
+    return again
+
+
+async def paced_by_first_ack(env, peer, conn, count):
+    """Send push 0, pace the connection by its ACK and queue the rest once the result is in.
+
+    Returns the interval and the pacing time of push 2."""
+    env.initiator("u").add(conn, lay.OP_PUSH, 64, conn << 8)
+    rx_ns, _ = await ack_taken(env, peer, 0, f"the ACK of push 0 of connection {conn}")
+    result = first_result(peer.pushes[0], rx_ns, STALL_CWND)
+    env.model.require(result.paced and result.pace, f"connection {conn}: the first result "
+                      "does not pace the connection")
+    await ClockCycles(env.dut.clk, ACK_DECISION_CYCLES)
+    for number in range(1, count):
+        env.initiator("u").add(conn, lay.OP_PUSH, 64, (conn << 8) + number)
+    await wait_until(env, lambda: 1 in peer.pushes, 4000, "the first paced push", step=1)
+    cocotb.log.info("connection %d: ACK received %d ns after the T1 of push 0, interval %d ns, "
+                    "push 1 offered %d ns after the ACK", conn, since_t1(rx_ns, peer.pushes[0]),
+                    result.pace, peer.pushes[1].offer_ns - rx_ns)
+    return result.pace, peer.pushes[1].offer_ns + result.pace
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_paced_no_resend_after_long_stall(dut):
+    """Paced pushes that the peer acknowledges in order are never resent after a stall of the
+    stream much longer than the interval and the reorder window."""
+    conn, peer_id = 96, 0x370
+    targets = dict(fabric=LOAD_TARGET, endpoint=LOAD_TARGET)
+    env, peer = await start(dut, 3151, conn, peer_id, cwnd=STALL_CWND,
+                            params=dict(STILL, **RACK_TIMERS), **targets)
+    OfferWatch(env)
+    reorder_ns = await env.regs["u"].read_ok(reg.REORDER_WINDOW)
+    cocotb.log.info("reorder window %d ns", reorder_ns)
+
+    # Acknowledge every first copy one RTT after its T1
+    peer.on_push = lambda packet: peer.acknowledge_at(packet, STALL_RTT_NS)
+    pace, due = await paced_by_first_ack(env, peer, conn, LONG_STALL_PUSHES)
+
+    # Stall the stream over the pacing time of push 2
+    stall_start = due - STALL_LEAD_NS
+    await wait_ns(env, stall_start)
+    hold_transmit(env, True)
+    await wait_ns(env, stall_start + LONG_STALL_NS)
+    hold_transmit(env, False)
+    await wait_until(env, lambda: len(peer.pushes) == LONG_STALL_PUSHES, 40_000,
+                     f"the pushes of connection {conn}")
+    await wait_completed(env, conn, f"the completions of connection {conn}")
+    await wait_ns(env, env.loop.now_ns() + RESEND_WATCH_NS)
+
+    # Check that no push was sent twice
+    for psn in range(LONG_STALL_PUSHES):
+        packet = peer.pushes[psn]
+        cocotb.log.info("push %d: T1 %d, offered at %d ns", psn, packet.header.t1, packet.offer_ns)
+    again = resends_of(env, conn)
+    for psn, offer_ns in again:
+        first = peer.pushes[psn]
+        cocotb.log.info("push %d sent again at %d ns, %d ns after its first copy", psn, offer_ns,
+                        offer_ns - first.offer_ns)
+    env.model.check(not again, f"stall of {LONG_STALL_NS} ns, interval {pace} ns, reorder window "
+                    f"{reorder_ns} ns: pushes resent (PSN, offer ns) {again}, although every ACK "
+                    "reports all earlier pushes received")
+    await finish(env, peer)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_pacing_setup_behind_old_release(dut):
+    """After a teardown and set-up, the first push of the new connection leaves at once, not
+    behind a push of the old connection that waits for its pacing time."""
+    conn, peer_id = 97, 0x380
+    targets = dict(fabric=LOAD_TARGET, endpoint=LOAD_TARGET)
+    env, peer = await start(dut, 3152, conn, peer_id, cwnd=STALL_CWND,
+                            params=dict(STILL, **QUIET_TIMERS), **targets)
+    OfferWatch(env)
+    peer.on_push = lambda packet: (peer.acknowledge_at(packet, SETUP_RTT_NS)
+                                   if packet.header.psn == 0 else None)
+    pace, due = await paced_by_first_ack(env, peer, conn, SETUP_PUSHES)
+
+    # Hold the stream from before the pacing time of push 2 until push 4 is decided
+    stall_start = due - STALL_LEAD_NS
+    stall_end = due + 2 * pace + DECIDED_NS
+    await wait_ns(env, stall_start)
+    hold_transmit(env, True)
+    await wait_ns(env, stall_end)
+    hold_transmit(env, False)
+    await wait_until(env, lambda: 3 in peer.pushes, 4000, "push 3 after the stall", step=1)
+    old_due = peer.pushes[3].offer_ns + pace
+    cocotb.log.info("push 2 offered at %d ns, push 3 at %d ns, push 4 due at %d ns",
+                    peer.pushes[2].offer_ns, peer.pushes[3].offer_ns, old_due)
+
+    # Keep any push of the old connection sent after the set-up out of the new one's checks
+    stale = []
+    check_push = env.wire.check_push
+
+    def check_new_push(inst, c, packet, where, now_ns):
+        if inst == "u" and packet.header.src_conn == conn and packet.header.psn:
+            stale.append((packet.header.psn, now_ns))
+            return
+        check_push(inst, c, packet, where, now_ns)
+
+    # Tear down and set up again at once
+    torn_ns = env.loop.now_ns()
+    await tear_down_to_idle(env, conn)
+    peer.restart()
+    peer.on_push = lambda packet: (peer.acknowledge_at(packet, SETUP_RTT_NS)
+                                   if packet.header.psn == 0 else None)
+    await connect(env, conn, peer_id, False, cwnd=STALL_CWND, **targets)
+    env.wire.check_push = check_new_push
+    setup_ns = env.loop.now_ns()
+    cocotb.log.info("connection %d set up again %d ns after the teardown began, %d ns before the "
+                    "old push 4 was due", conn, setup_ns - torn_ns, old_due - setup_ns)
+    env.initiator("u").add(conn, lay.OP_PUSH, 64, 0xE000)
+    await wait_until(env, lambda: env.initiator("u").idle(), 2000, "the new push taken")
+    taken = env.model.initiator_txn("u", conn, 0).accept_ns
+    await wait_until(env, lambda: 0 in peer.pushes, 40_000, "the first push of the new set-up")
+    first = peer.pushes[0]
+    cocotb.log.info("first push of the new set-up offered %d ns after it was taken, %d ns from "
+                    "the old pacing time of push 4", first.offer_ns - taken,
+                    first.offer_ns - old_due)
+    env.model.check(first.offer_ns - taken <= SETUP_SEND_NS, f"the first push of the new set-up "
+                    f"left {first.offer_ns - taken} ns after it was taken, "
+                    f"{first.offer_ns - old_due} ns after the old push 4 was due, expected within "
+                    f"{SETUP_SEND_NS} ns")
+
+    # Check that no push of the old connection followed the set-up
+    await wait_ns(env, max(old_due, first.offer_ns) + NEAR_OLD_DUE_NS)
+    stale = [(psn, now_ns - setup_ns) for psn, now_ns in stale]
+    cocotb.log.info("old pushes sent after the set-up (PSN, ns after it): %s", stale)
+    env.model.check(not stale, f"old pushes sent after the new set-up (PSN, ns after it) {stale}")
+    env.wire.check_push = check_push
+    await finish(env, peer)
+
+
 # Release order after a result clears pacing
 
 ORDER_CWND = ONE_PACKET // 64
@@ -1792,6 +1949,12 @@ async def test_pacing_third_setup_on_time(dut):
 
 # Known issues: these fail on the design as it stands
 KNOWN_ISSUES = {
+    "test_paced_no_resend_after_long_stall": "after a stall of 8,000 ns over the pacing time of "
+        "push 2 (interval 2,024 ns, reorder window 4,000 ns), push 5 is sent again 5,782 ns "
+        "after its first copy, although every ACK reports all earlier pushes received",
+    "test_pacing_setup_behind_old_release": "the old push 4, waiting for its pacing time when "
+        "the connection is torn down, is sent 9,705 ns after the new set-up, and the first push "
+        "of the new set-up leaves one interval after it, 19,705 ns after it was taken",
 }
 
 
@@ -1816,6 +1979,8 @@ TESTS = [known(name) for name in [
     "test_pacing_lateness_at_load",
     "test_paced_t1_at_load",
     "test_paced_t1_after_stall",
+    "test_paced_no_resend_after_long_stall",
+    "test_pacing_setup_behind_old_release",
     "test_paced_release_order_after_result",
     "test_paced_release_order_random",
     "test_pacing_third_setup_on_time",
