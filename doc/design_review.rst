@@ -452,7 +452,8 @@ before they landed.
        leaves with that copy, which is drained before its own slot.
      - dv/unit/tx_sched ``both_copies_stale`` (six set-ups, handed 92 ns
        before its pacing time), ``take_back_edges``, ``random_setups`` and
-       the scheduler's ``setup_lift`` case
+       the scheduler's ``setup_lift`` case, and dv/top/test_acks_pacing.py
+       ``test_pacing_third_setup_on_time``
    * - 2
      - A slot moves to the due list 128 ns before it starts, and a busy due
        list drains one node a cycle behind inserts, so a connection could
@@ -538,3 +539,101 @@ before they landed.
      - dv/top/test_sender_recovery.py ``test_cie_nack_retx_limit`` and
        ``test_cie_nack_retx_limit_7``, dv/unit/tx_sched ``ending_nacks``
        and dv/unit/rx_proc ``rx_resync_order``
+
+Review of the release-buffer order, the calendar take-back and the NACK mends
+-----------------------------------------------------------------------------
+
+The calendar was changed to take a stale copy back out of its slot chain
+when both copies of a connection are stale. The release buffer now holds a
+header behind an earlier header of its connection that still waits, gives
+it that header's departure plus the interval as its T1 on the wire, and
+keeps a departure that loses the rate table's write port. An RNR NACK of a
+first copy no longer reserves a follow-up place, and its receipt is dropped
+when it finds no free place and no waiting follow-up to merge into. A walk
+that stops short of a send-order tail that the peer reports by a base alone
+sweeps to that tail, and a resend or probe of a push is kept back unless the
+push's ITT entry still waits for that copy. The reviewers had the Interface
+specification and the Microarchitecture, with the changes to it that were
+not yet merged, and worked cases through them without the RTL. Only the
+cases that failed are listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 32 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 10
+     - A connection is paced at 2,020 ns (``CMD_CWND`` half a packet, no
+       additive increase, the peer acknowledging each push 1,010 ns after
+       its T1) with the reorder window at its reset value of 4,000 ns. The
+       ULP requests eight pushes, and ``tx_tready`` is held low for
+       8,000 ns from 60 ns before the pacing time of push 2. Push 3 waits
+       for the stream and leaves about 5,900 ns late. Push 4 is decided
+       while push 3 waits, and every later push is decided while the one
+       before it waits, so each descriptor keeps a T1 about 5,900 ns before
+       the T1 that its packet carries. From push 5 on, the descriptor T1 is
+       earlier than the T1 that the peer echoes for the push before it.
+       The walk of that ACK therefore takes the push as sent before the
+       acknowledged one and finds it lost by RACK about 900 ns before its
+       header leaves the release buffer, and it is resent. The later
+       pushes fare the same while the connection stays busy, against Loss
+       recovery, which finds a packet lost only when a packet sent after
+       it is reported received. A stall that outlasts a pacing time by more
+       than the interval plus the larger of the interval and the reorder
+       window is enough. The README lists the early descriptor T1 but not
+       this result.
+     - Medium
+     - Open. The descriptor would need a write of the new T1 when the
+       release buffer rewrites it, which no port carries yet. Listed in the
+       README.
+     - dv/top/test_acks_pacing.py ``test_paced_no_resend_after_long_stall``,
+       a known issue
+   * - 11
+     - 32 connections each send 8 pushes, and the peer's ACKs for them are
+       lost. The peer's RNR NACKs of the 256 first copies (attempt 0,
+       delay 1 ms) then arrive back to back. Once the follow-up queue is
+       full, a NACK whose connection already has a queued follow-up with a
+       note can neither take a place nor merge, so its receipt is dropped,
+       and the next NACK of the connection replaces the receipt in PEER
+       before any walk has read it. Only the last receipt of each
+       connection and the queued ones free their descriptors. Every other
+       first copy stays allocated until the retry's ACK about 1 ms later.
+       In the meantime each retransmit timeout of the copy moves it to the
+       retransmit list, where it is kept back. Acknowledgements states
+       that every receipt frees the copy it names, however many receipts
+       arrive before that copy is reached. The dropped receipt relies on a
+       later ACK that reports the received bit, and no ACK follows a NACK
+       when the arrivals were already acknowledged by an ACK that was lost.
+     - Medium
+     - Open. Listed in the README.
+     - dv/top/test_desc_frees.py ``test_rnr_nacks_of_many_first_copies``,
+       a known issue
+   * - 12
+     - A connection is paced at about 10 µs (``CMD_CWND`` half a packet,
+       the peer acknowledging 5,000 ns after T1). ``tx_tready`` is held low
+       from 60 ns before the pacing time of push 2 until push 4 has been
+       decided and held behind push 3, so push 4 waits in the release
+       buffer for one interval after push 3 leaves.
+       Right after push 3 leaves, the connection is torn down, set up again
+       once it reads IDLE, and the ULP requests a push. The decision looks
+       up the connection in the release buffer by its number alone, finds
+       the old push 4, and the new push enters behind it. It leaves only
+       after push 4, up to one interval after it was built less the time
+       that the teardown and set-up took, although a connection
+       is not paced until its first rate result after set-up (Sending) and
+       set-up clears all other state of the connection (Connections). The
+       release buffer already tells generations apart for the last
+       departure, but not for the order of its entries.
+     - Medium
+     - The release buffer keeps the generation of each entry, and both
+       the lookup and the chaining of a new header compare it, so the
+       first push of the new set-up leaves at once. The old header still
+       leaves at its pacing time after the set-up, which is listed in the
+       README.
+     - dv/unit/tx_sched ``new_generation``, and
+       dv/top/test_acks_pacing.py ``test_pacing_setup_behind_old_release``,
+       a known issue for the old header
