@@ -127,22 +127,22 @@ marked test whose harness does not build or whose simulation crashes still fails
 | area | The 256-connection build is about 350,400 standard cells (`make synth`, with the scheduler's figure from its own run after its cut), under 400,000. The context store is 62,186, over its 60,000, because three ports (receive, transmit, configuration) see the whole context, five ports keep release buffers, and the transmit port's passing grant pick added about 1,500. The scheduler is 59,436, 564 under its budget. The context is 1,858 bits against a budget of about 1,300, of which the scan cursor of loss recovery takes 14. The 2,048-connection build was not synthesized again after these changes. |
 |---|---|
 | throughput target | `test_throughput` fails: 0.175 and 0.172 TX, 0.166 and 0.158 RX packets per cycle over the 200,000-cycle window against 0.25, falling from about 0.235 in its first 10,000 cycles. Loss recovery serves one walk at a time, 0.047 a cycle at about 21 cycles each. Its follow-up queue is full in 98 % of cycles, so headers that need a follow-up place hold the receive port (stalled in 84 % of cycles), and retransmit-timer fires wait at the timer wheel's output in 93 % of cycles, so ACK-timer and retransmit-timer fires were seen 32 and 50 us after their deadlines. The receive backlog raises RTT samples to about 170 us and windows fall below one packet. In the drain, 11 transactions on a:352, b:563 and b:611 wait on pacing intervals of 215 to 434 us, longer than the watchdog's 41,000 cycles. They are paced, not stranded: scheduler membership, `tx_blocked`, the pool-wait lists and the retransmit timer were traced for each of them. ACKs that answer NACK queries echo an old T1, so the RTT estimate keeps rising while a connection is idle. An earlier run stopped at 800,660 ns on the scheduler assertion `a_claim_from_data_list`, which these runs did not reach. |
-| pacing target | `test_pacing` fails under `make test` (dv/top/test_targets.py): 35.0 % of paced pushes within 64 ns of their pacing time, median 309 ns and p99 3,574 ns late, none early. Headers reach the port 4 to 35 ns after their T1, so the lateness comes from late decisions, and ACKs wait up to 2,398 cycles at the receive port. Every BACK and EACK reserves a place in the receive processor's timer queue, and a skipped ACK follow-up arms the retransmit timer for now, and those arms keep the timer wheel busy with fires. At 64 connections and 0.23 paced pushes a cycle without that ACK backlog, `test_pacing_lateness_at_load` (`dv/top/test_acks_pacing.py`) reaches 99.66 % within 64 ns (median 4 ns, p99 23 ns late). |
+| pacing target | `test_pacing` fails under `make test` (dv/top/test_targets.py): 35.0 % of paced pushes within 64 ns of their pacing time, median 309 ns and p99 3,574 ns late, none early. Headers reach the port 4 to 35 ns after their T1, so the lateness comes from late decisions, and ACKs wait up to 2,398 cycles at the receive port. Every BACK and EACK reserves a place in the receive processor's timer queue, and a skipped ACK follow-up arms the retransmit timer for now, and those arms keep the timer wheel busy with fires. At 64 connections and 0.23 paced pushes a cycle without that ACK backlog, `test_pacing_lateness_at_load` (`dv/top/test_acks_pacing.py`) reaches 99.54 % within 64 ns (median 4 ns, p99 19 ns late). |
 | ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail: up to 769 cycles at full load, with some pushes not sent within 1,000 cycles, and up to 129 (window), 79 (in flight) and 132 (cwnd) cycles with one other pair busy. In one case three pushes were in flight with a window of two packets. Grants to the transmit port now pass its older acquires of held connections, but the receive port still grants in its request order, so an ACK's acquire waits up to 95 cycles behind that port's acquire of a busy connection. Timer walks hold a connection for up to 44 cycles, against the 8-cycle bound. |
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
 | cache thrash | `test_cache_thrash_no_probe` (`dv/top/test_hazard.py`) failed at 256 connections, and passed at both sizes in the last CI run, after the transmit port's grants began to pass, which moved the packet timing. It stays listed, because the failure returns whenever the network swaps two pull requests as follows. The network swaps two pull requests of the ordered connection b:20 while an earlier push is still on its way, so A holds the later request and refuses the earlier one with `NK_ORDER_WAIT`. As specified, B resends the refused copy `rto_min_ns` after the NACK, and the test sets that to 1 ms, so the pulls wait past the 41,000-cycle watchdog and the resend fails the check that nothing is resent. With the watchdog raised past 1 ms the run ends at cycle 428,457 with that one resend, and every other check passes. The RTL follows the specification here (`test_order_wait_pull_hold` checks the refusal and the hold), and the test's expectation is still open. |
 | timer arms | Every timer request carries an order stamp taken when it is queued, and the wheel takes the oldest of its four sources first, so an arm and a cancel of one timer reach it in the order of the locks they were decided under (`dv/unit/timer_wheel` `test_arm_order`). That each unit queues its request before it releases its lock was checked by reading the RTL, not by an assertion, and the order test models the four queues rather than the real units. An immediate arm can still be pushed back by an arm for a later deadline decided under a later lock, which delays the walk to that deadline. The stamp merge and the two-bit pool-wait membership have not been synthesized or timed. |
 | order-wait NACK on the retransmit list | Found by reading the RTL: an order-wait NACK for a copy already on the retransmit list does not hold it. |
 | loss recovery, read | Pull data on the retransmit list that the peer reports received is freed only after its resend, because the send-order walk frees its TTT entry, and a follow-up looks at no more than eight entries of the retransmit list. |
-| descriptor frees | The scan behind a kept send-order head stops at a kept descriptor that was sent after the newest echo and lies at or above the newest PSN reported in its window, unless the walk carries a receipt, the other window reports a PSN past a hole, or the send-order tail is reported received, which starts a sweep to the tail. A descriptor reported by a base alone (a pull request by `req_base`, or a retry by `ack_base`) that is not the tail therefore waits for a later ACK or for the head to move while the tail is unreported. The walks that sweeps add under load have not been measured. `test_window_edge_loss` (`dv/top/test_lossy.py`) reaches a data window peak of 126 at its seed, exactly its limit, and 110 to 126 at seeds 1102 to 1110 (mean 120.1, against 115.3 before the scan passed kept runs), so it passes at its own seed only. The walk's reads ahead put the descriptor response's next link, and the head of the loaded context view, on the descriptor request address in the same cycle. Neither path has been synthesized or timed. |
+| descriptor frees | The scan behind a kept send-order head stops at a kept descriptor that was sent after the newest echo and lies at or above the newest PSN reported in its window, unless the walk carries a receipt, the other window reports a PSN past a hole, or the send-order tail is reported received, which starts a sweep to the tail. A descriptor reported by a base alone (a pull request by `req_base`, or a retry by `ack_base`) that is not the tail therefore waits for a later ACK or for the head to move while the tail is unreported. `test_pull_request_freed_behind_kept_push_and_later` and `test_retry_freed_by_ack_base_behind_kept_push` (`dv/top/test_desc_frees.py`) fail on this. A sweep started by a count of the descriptors each window holds freed both, but stalled `test_lossy_random_heavy`, and it was not taken in. The walks that sweeps add under load have not been measured. `test_window_edge_loss` (`dv/top/test_lossy.py`) needs a data window peak of 126 of 128 and passes at its own seed. At seeds 1102 to 1110 an earlier build reached 110 to 126, so it passes at its own seed only. The walk's reads ahead put the descriptor response's next link, and the head of the loaded context view, on the descriptor request address in the same cycle. Neither path has been synthesized or timed. |
 | order-wait slot | `test_order_wait_slot` (`dv/top/test_lossy.py`) fails: the target keeps one order-wait NACK per connection, and a second refusal before the NACK is built replaces the first. The first copy is then never held, RACK finds each of its copies lost, and at a retransmit limit of 2 its push completes `RETRY_EXHAUSTED`, after which the target delivers the next RSN. The specification allows the replacement (Receiving), which breaks the promise of Order-wait NACK that waiting does not exhaust a copy. The same overwrite happens twice in `test_retransmit_limit`, whose copies are resent before the limit. |
-| follow-up places | Every ACK with a retry receipt, every CIE NACK and every RNR NACK of a retried copy reserves a follow-up place, and two receipts never merge, so in a burst of such packets the receive stream runs at the rate loss recovery takes follow-ups (one per 16 to 38 cycles in its unit test) against one receive event every 4 cycles. No top-level test measures this. |
+| follow-up places | Every ACK with a retry receipt, every CIE NACK and every RNR NACK of a retried copy reserves a follow-up place, and two receipts never merge, so in a burst of such packets the receive stream runs at the rate loss recovery takes follow-ups (one per 16 to 38 cycles in its unit test) against one receive event every 4 cycles. 256 CIE NACKs for 32 connections, offered back to back with the connections taking turns, are taken in 12,911 cycles (0.020 a cycle), and no test holds a figure for them. The RNR NACK of a first copy takes a free place or merges into a waiting follow-up of its connection, and is otherwise skipped. A later NACK of the connection then replaces its receipt before a walk reads it, so the copy stays allocated until an ACK reports it, against Acknowledgements. `test_rnr_nacks_of_many_first_copies` (`dv/top/test_desc_frees.py`) fails on this: 100 us after 256 such NACKs with the peer's ACKs lost, 200 copies are still held. Events of one connection pass the receive pipeline one at a time, so eight RNR NACKs of one connection in a row are taken at 0.125 a cycle. 256 RNR NACKs of first copies with the connections taking turns are taken in 972 cycles (0.263 a cycle, `test_rnr_nack_burst_rate` in `dv/top/test_sender_recovery.py`). |
 | order-wait note | Found by reading the RTL: the order-wait step of loss recovery writes the hold into a descriptor it read a few cycles earlier under the same lock. A descriptor freed by an earlier walk and reallocated in between would take that write. That needs a nearly empty pool, and no test reaches it. |
 | probe wakes | When the newest packet has reached `retx_limit`, loss recovery still marks a probe due every `probe_min_ns` and wakes the scheduler, which then sends nothing, so a connection that gives up costs a walk and an empty transmit event every probe interval until the retransmit timeout ends it. |
 | loss walk length | Since the tail-loss probe, every walk that stops with packets in flight reads the tail descriptor. In `test_psn_wrap_edge_loss` the pushes then left 1.2 to 1.7 us later than before, the data window no longer filled with the default 4 us reorder window (peak 121 of 128, where the earlier build had 180 ns to spare), and the test now sets an 8 us reorder window. Whether the longer walk or changed congestion-window results slow the stream was not traced. A connection counts as having an RTT sample when `rack_t1` is not zero, so a sample sent at time 0 is taken as none. |
 | CIE NACK | Two ending NACKs taken while an RNR retry waits at the tail of `rnr_q` have their resyncs sent newest first. The completion walk stops at a push whose resync has not yet left, so every later push completes only at the first walk after that resync leaves, which is normally the walk of the resync's ACK and, when the resync is lost, the walk of its retransmit timeout. This took 1,284 cycles in `test_cie_nacks_resyncs_lost` (`dv/top/test_sender_recovery.py`) while the resyncs still left newest first. A receipt walk queued before a teardown and loaded after the next set-up takes one off the new connection's `receipt_walks`, which can lift `ended_hold` before the walk of a new ending NACK has run. The copies of that push are then kept back by their ITT entry instead of being freed by the walk, and other resends of the connection resume early. Acknowledgements lets a paced copy whose header was built before the NACK leave at its pacing time, a bound read from the RTL. `test_cie_nack_paced_resend` (`dv/top/test_sender_recovery.py`) fails against the 8 cycles it allows: on a connection paced at 3,040 ns, a NACK taken 9 to 28 cycles before the resend's pacing time lets the copy leave at that time, and the resync waits one more interval. A reclaim reports `ST_RECLAIMED` for a push whose CIE status was decided but not yet reported, as the specification says, while a teardown reports the CIE status. A send behind packets in flight, after a walk that found the tail reported received, arms the retransmit timer for the present, which costs one extra walk each time. The bound of 500 ns on a late resend, probe or query in Loss recovery comes from the 70 to 140 ns seen in tests, not from a worst-case count. The table of ending NACKs, the compares in the scheduler's build stage (which widen its event context RAM by 28 bits for the retry receipt), the ITT read of a resent copy and the receipt count in loss recovery have not been synthesized. |
 | ACK build | An ACK-class packet built just before the transmit stream stalls waits out the stall, because a header offered on the stream cannot change. While an ACK is owed and the stream stalls, no data event starts, so the output queue no longer fills during a stall. Unpaced data packets take their T1 when they are built, so their T1 leaves out any wait behind a stalled stream. The residence subtraction in front of the stream register has not been timed. |
-| pacing rules | The calendar's link, previous-node and place RAMs have not been synthesized. A header decided while its connection's previous header still waits in the release buffer leaves with the later pacing time as its T1, but its descriptor keeps the T1 of the decision, which is early by as much as the previous header left late, so loss recovery compares a send time earlier than the one the peer echoes. The connection lookup of the release buffer, the connection compare of the direct queue in front of the stream and the kept departure write of the rate table have not been synthesized or timed. Connections paced beyond the calendar are woken by a sweep every 16.384 us, whose load was not measured. The far mark and the blocked mark of the rate table (2,048 bits each at 2,048 connections) are flops, against the rule that an indexed array over 1,024 bits sits in a RAM macro, and have not been synthesized. The far mark changes the scheduler's design and has not had a design review. |
+| pacing rules | The calendar's link, previous-node and place RAMs have not been synthesized. A header decided while its connection's previous header still waits in the release buffer leaves with the later pacing time as its T1, but its descriptor keeps the T1 of the decision, which is early by as much as the previous header left late. Loss recovery then compares a send time earlier than the one the peer echoes, and after a stall longer than the interval plus the larger of the interval and the reorder window, RACK finds a push lost before it has left and resends it. `test_paced_no_resend_after_long_stall` (`dv/top/test_acks_pacing.py`) fails on this: after a stall of 8,000 ns, push 5 is sent again 5,782 ns after its first copy. A header of a torn-down connection that waits in the release buffer still leaves at its pacing time, after the next set-up of the connection, and carries a PSN that the new incarnation's peer can take as new. `test_pacing_setup_behind_old_release` fails on this. The first push of the new set-up does not wait behind it. When that old header leaves, it writes the rate table's pacing time for its old generation, which the new incarnation ignores, so a header of the new incarnation can leave without its interval if a rate result paces it within one interval of the set-up. The connection lookup of the release buffer, the connection compare of the direct queue in front of the stream and the kept departure write of the rate table have not been synthesized or timed. Connections paced beyond the calendar are woken by a sweep every 16.384 us, whose load was not measured. The far mark and the blocked mark of the rate table (2,048 bits each at 2,048 connections) are flops, against the rule that an indexed array over 1,024 bits sits in a RAM macro, and have not been synthesized. The far mark changes the scheduler's design and has not had a design review. |
 | tags and counters | After power-up the TTT tag RAM holds unknown values and the init sweep steps them, so a gate-level run from X would deliver unknown tags, and a netlist test that answers deliveries needs that RAM preloaded. A drop or stale-timer event that the counter carry holds back can land a few cycles after a counter clear. When the NACK list empties between a NACK query and its answer, `NK_NONE_PENDING` is sent with no ACK owed for it. A NACK that arrives while an ACK sample waits for its retriggered rate event turns the stored sample into a NACK sample, so the increase of that ACK is lost. |
 | timing | Before placement every failing path runs through an unbuffered high-fanout driver, 282 of them in the last synthesis of the 256-connection build (Synthesis, Transport after grant passing, the probe and the release buffer). With those drivers disabled its worst slack is +47.64 ps, with no failing endpoint. That run left out the 2,048-connection build, which was not synthesized again. Hold, the BC corner and placed timing have not run on the transport. |
 | layout | `make pnr` passes for the timer wheel, the timer request merge, the descriptor pool, the rate-update engine, the rate port and the registers (see `syn/README.rst`), each with every net routed, no DRC violation and no negative setup or hold slack at WC or BC. The last five ran with inputs budgeted 150 ps after the clock edge, which counts the insertion delay of the launching flop's clock. The timer wheel ran with the earlier 50 ps. Even so, the descriptor pool needs 10,975 hold buffers in 18,472 cells, because its bypass register takes write data straight from the ports. The ITT and TTT pools fail in the clock-tree step, where detailed placement cannot place their hold buffers beside their 46 and 60 RAM macros (1,689 and 5,511 cells left unplaced at 20 % utilization, and 255 of the TTT pool at a placement density of 0.40 in its second run), and the ITT pool misses setup by 349.5 ps at its bypass register. Both pools take their inputs into the bypass register and the RAM pins without a register in between. Loss recovery has not been laid out, nor have the scheduler and the context store, which stay in the list although both are over 40,000 cells. The receive processor and the transaction sublayer (about 56,400 and 57,200 standard cells) are not laid out, because they are over the 40,000 cells that a layout takes here and have no smaller build or split. |
