@@ -98,7 +98,7 @@ configuration struct.
 | Context grant latency, idle: hit, clean miss, dirty miss | | 2, 3, 4 cycles | `make test` (dv/unit/ctx_store) |
 | Context store throughput under thrash, per slice | | 0.713 and 0.715 acquires per cycle | `make test` (dv/unit/ctx_store) |
 | Packets per cycle each way, 2,048 connections, random traffic, two instances | 0.25 over 200,000 cycles | 0.175 and 0.172 TX, 0.166 and 0.158 RX, falling from about 0.235 in the first 10,000 cycles | `make test` (dv/top/test_targets.py) |
-| Paced pushes at 90 Mpps on 2,048 connections, against the pacing time of the specification | 99 % within 64 ns, none early | 35.0 % within 64 ns, median 309 ns and p99 3,574 ns late, none early | `make test` (dv/top/test_targets.py) |
+| Paced pushes at 90 Mpps on 2,048 connections, against the pacing time of the specification | 99 % within 64 ns, none early | 26.6 % within 64 ns, median 552 ns and p99 3,691 ns late, none early | `make test` (dv/top/test_targets.py) |
 | Cycles from a data-window ACK on `rx` to the connection's next push on `tx`, all connections busy | 40 | 2 to 769, and some pushes not sent within 1,000 cycles | `make test` (dv/top/test_targets.py) |
 | The same for four ACKs on consecutive cycles, each opening a window by 8 | 40 | 29 to 69, 19 of 24 above 40 | `make test` (dv/top/test_findings.py) |
 | The same with one other connection pair busy: window, in flight, cwnd cases | 40 | up to 129, 79 and 132 | `make test` (dv/top/test_targets.py) |
@@ -109,7 +109,7 @@ configuration struct.
 | Context-store pipeline model, 1 slice, 2 lines, parked releases, a direct port, a passing port and views, 3 acquires per run | no error, bounded grant | 1,566,330 states, 20 s on a loaded machine, every grant within 15 cycles | `make model` |
 | Proofs of the common parts at small sizes | every property proved | 10 of 10 proofs | `make formal` |
 | Mutant rows of every unit | every row killed or proved equivalent, at most two waived | 28 killed (M33 among them, drawn in place of M05, whose line is gone), 1 equivalent (M10, eqy), 1 waived (M31) | `make mutants` |
-| Line and branch coverage of the RTL, from the coverage builds of the CI test run | 90 % each, and the test plan's cover points | 97.8 % of lines, 98.0 % of branches, 32 of the 33 cover points of `doc/test_plan.rst` hit (the other a listed known issue); the receive and ACK decision packages are not measured | `make test coverage TEST_COVERAGE=1` |
+| Line and branch coverage of the RTL, from the coverage builds of the CI test run | 90 % each, and the test plan's cover points | 98.0 % of lines, 98.0 % of branches, 32 of the 33 cover points of `doc/test_plan.rst` hit (the other a listed known issue); the receive and ACK decision packages are not measured | `make test coverage TEST_COVERAGE=1` |
 
 What each model leaves out is listed in `doc/models.rst`. The protocol model
 has one initiator and one target on one connection, a fault budget of two
@@ -127,7 +127,7 @@ marked test whose harness does not build or whose simulation crashes still fails
 | area | The 256-connection build is about 350,400 standard cells (`make synth`, with the scheduler's figure from its own run after its cut), under 400,000. The context store is 62,186, over its 60,000, because three ports (receive, transmit, configuration) see the whole context, five ports keep release buffers, and the transmit port's passing grant pick added about 1,500. The scheduler is 59,436, 564 under its budget. The context is 1,858 bits against a budget of about 1,300, of which the scan cursor of loss recovery takes 14. The 2,048-connection build was not synthesized again after these changes. |
 |---|---|
 | throughput target | `test_throughput` fails: 0.175 and 0.172 TX, 0.166 and 0.158 RX packets per cycle over the 200,000-cycle window against 0.25, falling from about 0.235 in its first 10,000 cycles. Loss recovery serves one walk at a time, 0.047 a cycle at about 21 cycles each. Its follow-up queue is full in 98 % of cycles, so headers that need a follow-up place hold the receive port (stalled in 84 % of cycles), and retransmit-timer fires wait at the timer wheel's output in 93 % of cycles, so ACK-timer and retransmit-timer fires were seen 32 and 50 us after their deadlines. The receive backlog raises RTT samples to about 170 us and windows fall below one packet. In the drain, 11 transactions on a:352, b:563 and b:611 wait on pacing intervals of 215 to 434 us, longer than the watchdog's 41,000 cycles. They are paced, not stranded: scheduler membership, `tx_blocked`, the pool-wait lists and the retransmit timer were traced for each of them. ACKs that answer NACK queries echo an old T1, so the RTT estimate keeps rising while a connection is idle. An earlier run stopped at 800,660 ns on the scheduler assertion `a_claim_from_data_list`, which these runs did not reach. |
-| pacing target | `test_pacing` fails under `make test` (dv/top/test_targets.py): 35.0 % of paced pushes within 64 ns of their pacing time, median 309 ns and p99 3,574 ns late, none early. Headers reach the port 4 to 35 ns after their T1, so the lateness comes from late decisions, and ACKs wait up to 2,398 cycles at the receive port. Every BACK and EACK reserves a place in the receive processor's timer queue, and a skipped ACK follow-up arms the retransmit timer for now, and those arms keep the timer wheel busy with fires. At 64 connections and 0.23 paced pushes a cycle without that ACK backlog, `test_pacing_lateness_at_load` (`dv/top/test_acks_pacing.py`) reaches 99.54 % within 64 ns (median 4 ns, p99 19 ns late). |
+| pacing target | `test_pacing` fails under `make test` (dv/top/test_targets.py): 26.6 % of paced pushes within 64 ns of their pacing time, median 552 ns and p99 3,691 ns late, none early. Without the rate table's kept departure write (a departure that loses the write port to a build is written in the next free cycle) the figure is 36.6 %, but `test_paced_t1_at_load` then finds paced pushes with a T1 before their pacing time. Why the correct pacing times make the pushes later was not traced. Headers reach the port 4 to 35 ns after their T1, so the lateness comes from late decisions, and ACKs wait up to 2,398 cycles at the receive port. Every BACK and EACK reserves a place in the receive processor's timer queue, and a skipped ACK follow-up arms the retransmit timer for now, and those arms keep the timer wheel busy with fires. At 64 connections and 0.23 paced pushes a cycle without that ACK backlog, `test_pacing_lateness_at_load` (`dv/top/test_acks_pacing.py`) reaches 99.54 % within 64 ns (median 4 ns, p99 19 ns late). |
 | ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail: up to 769 cycles at full load, with some pushes not sent within 1,000 cycles, and up to 129 (window), 79 (in flight) and 132 (cwnd) cycles with one other pair busy. In one case three pushes were in flight with a window of two packets. Grants to the transmit port now pass its older acquires of held connections, but the receive port still grants in its request order, so an ACK's acquire waits up to 95 cycles behind that port's acquire of a busy connection. Timer walks hold a connection for up to 44 cycles, against the 8-cycle bound. |
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
 | cache thrash | `test_cache_thrash_no_probe` (`dv/top/test_hazard.py`) failed at 256 connections, and passed at both sizes in the last CI run, after the transmit port's grants began to pass, which moved the packet timing. It stays listed, because the failure returns whenever the network swaps two pull requests as follows. The network swaps two pull requests of the ordered connection b:20 while an earlier push is still on its way, so A holds the later request and refuses the earlier one with `NK_ORDER_WAIT`. As specified, B resends the refused copy `rto_min_ns` after the NACK, and the test sets that to 1 ms, so the pulls wait past the 41,000-cycle watchdog and the resend fails the check that nothing is resent. With the watchdog raised past 1 ms the run ends at cycle 428,457 with that one resend, and every other check passes. The RTL follows the specification here (`test_order_wait_pull_hold` checks the refusal and the hold), and the test's expectation is still open. |
