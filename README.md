@@ -126,7 +126,7 @@ marked test whose harness does not build or whose simulation crashes still fails
 
 | area | The 256-connection build is about 350,400 standard cells (`make synth`, with the scheduler's figure from its own run after its cut), under 400,000. The context store is 62,186, over its 60,000, because three ports (receive, transmit, configuration) see the whole context, five ports keep release buffers, and the transmit port's passing grant pick added about 1,500. The scheduler is 59,436, 564 under its budget. The context is 1,858 bits against a budget of about 1,300, of which the scan cursor of loss recovery takes 14. The 2,048-connection build was not synthesized again after these changes. |
 |---|---|
-| throughput target | `test_throughput` fails: 0.175 and 0.172 TX, 0.166 and 0.158 RX packets per cycle over the 200,000-cycle window against 0.25, falling from about 0.235 in its first 10,000 cycles. Loss recovery serves one walk at a time, 0.047 a cycle at about 21 cycles each. Its follow-up queue is full in 98 % of cycles, so headers that need a follow-up place hold the receive port (stalled in 84 % of cycles), and retransmit-timer fires wait at the timer wheel's output in 93 % of cycles, so ACK-timer and retransmit-timer fires were seen 32 and 50 us after their deadlines. The receive backlog raises RTT samples to about 170 us and windows fall below one packet. In the drain, 11 transactions on a:352, b:563 and b:611 wait on pacing intervals of 215 to 434 us, longer than the watchdog's 41,000 cycles. They are paced, not stranded: scheduler membership, `tx_blocked`, the pool-wait lists and the retransmit timer were traced for each of them. ACKs that answer NACK queries echo an old T1, so the RTT estimate keeps rising while a connection is idle. An earlier run stopped at 800,660 ns on the scheduler assertion `a_claim_from_data_list`, which these runs did not reach. |
+| throughput target | `test_throughput` fails: 0.175 and 0.172 TX, 0.166 and 0.158 RX packets per cycle over the 200,000-cycle window against 0.25, falling from about 0.235 in its first 10,000 cycles. These figures, and those of the ACK-to-decision target, were measured before the release-buffer hold, the ITT read of a resent copy and the sweep of loss recovery, and have not been measured since. Both tests still fail and are listed. Loss recovery serves one walk at a time, 0.047 a cycle at about 21 cycles each. Its follow-up queue is full in 98 % of cycles, so headers that need a follow-up place hold the receive port (stalled in 84 % of cycles), and retransmit-timer fires wait at the timer wheel's output in 93 % of cycles, so ACK-timer and retransmit-timer fires were seen 32 and 50 us after their deadlines. The receive backlog raises RTT samples to about 170 us and windows fall below one packet. In the drain, 11 transactions on a:352, b:563 and b:611 wait on pacing intervals of 215 to 434 us, longer than the watchdog's 41,000 cycles. They are paced, not stranded: scheduler membership, `tx_blocked`, the pool-wait lists and the retransmit timer were traced for each of them. ACKs that answer NACK queries echo an old T1, so the RTT estimate keeps rising while a connection is idle. An earlier run stopped at 800,660 ns on the scheduler assertion `a_claim_from_data_list`, which these runs did not reach. |
 | pacing target | `test_pacing` fails under `make test` (dv/top/test_targets.py): 26.6 % of paced pushes within 64 ns of their pacing time, median 552 ns and p99 3,691 ns late, none early. Without the rate table's kept departure write (a departure that loses the write port to a build is written in the next free cycle) the figure is 36.6 %, but `test_paced_t1_at_load` then finds paced pushes with a T1 before their pacing time. Why the correct pacing times make the pushes later was not traced. Headers reach the port 4 to 35 ns after their T1, so the lateness comes from late decisions, and ACKs wait up to 2,398 cycles at the receive port. Every BACK and EACK reserves a place in the receive processor's timer queue, and a skipped ACK follow-up arms the retransmit timer for now, and those arms keep the timer wheel busy with fires. At 64 connections and 0.23 paced pushes a cycle without that ACK backlog, `test_pacing_lateness_at_load` (`dv/top/test_acks_pacing.py`) reaches 99.54 % within 64 ns (median 4 ns, p99 19 ns late). |
 | ACK-to-decision target | `test_ack_to_decision` and `test_ack_to_decision_quiet` fail: up to 769 cycles at full load, with some pushes not sent within 1,000 cycles, and up to 129 (window), 79 (in flight) and 132 (cwnd) cycles with one other pair busy. In one case three pushes were in flight with a window of two packets. Grants to the transmit port now pass its older acquires of held connections, but the receive port still grants in its request order, so an ACK's acquire waits up to 95 cycles behind that port's acquire of a busy connection. Timer walks hold a connection for up to 44 cycles, against the 8-cycle bound. |
 | cwnd rule | Between an ACK and its own rate result a decision can use the older, larger window (6 in flight against a new window of 4.69 seen once). No retransmit rate event is sent, so a retransmission never applies the maximum decrease. A version that sent it stalled `test_push_pull_ordered` (129 transactions open), probably because refused copies whose order-wait NACK was replaced are found lost and each loss cuts the window, and it was taken out. |
