@@ -276,6 +276,12 @@ A read returns the whole entry exactly two cycles after it is accepted. One
 read and one write are accepted per cycle over all ports, each by its own
 round-robin arbiter. A write changes only the groups in its mask.
 
+The accepted read and write are registered before they reach the RAMs, so
+no port drives a macro pin. The response is then taken from the RAM output
+and the same-cycle bypass without a further register, which keeps the
+two-cycle latency. A free is registered the same way, so ``level`` counts it
+two cycles after it is accepted.
+
 =========  ======================================  =====================
 pool       access ports                            free ports
 =========  ======================================  =====================

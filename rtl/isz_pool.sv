@@ -69,6 +69,22 @@ module isz_pool #(
     end
   end
 
+  // Register the granted free ahead of the list RAM
+  logic  free_write_q;
+  pidx_t free_pick_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_write_q <= 1'b0;
+    end else begin
+      free_write_q <= free_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    free_pick_q <= free_pick;
+  end
+
   isz_freelist #(
       .DEPTH(DEPTH),
       .IDX_W(POOL_W)
@@ -79,8 +95,8 @@ module isz_pool #(
       .alloc_valid(list_alloc_valid),
       .alloc_ready(alloc_ready && init_done),
       .alloc_idx  (alloc_idx),
-      .free_valid (free_any),
-      .free_idx   (free_pick),
+      .free_valid (free_write_q),
+      .free_idx   (free_pick_q),
       .level      (list_level)
   );
 
@@ -167,13 +183,42 @@ module isz_pool #(
     end
   end
 
+  // Register the granted read and write ahead of the RAMs, so that no input reaches a
+  // macro pin. The response leaves from the RAM and the bypass without a register,
+  // which keeps the read latency at two cycles.
+  logic              read_q;
+  pidx_t             read_idx_q;
+  logic [PORT_W-1:0] read_port_q;
+  logic              write_q;
+  pidx_t             write_idx_q;
+  logic [NGROUP-1:0] write_mask_q;
+  T                  write_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q  <= 1'b0;
+      write_q <= 1'b0;
+    end else begin
+      read_q  <= read_any;
+      write_q <= write_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_idx_q   <= read_idx;
+    read_port_q  <= read_port;
+    write_idx_q  <= write_idx;
+    write_mask_q <= write_mask;
+    write_data_q <= write_data;
+  end
+
   // Group RAMs
   logic [ENTRY_W-1:0] ram_rdata;
   logic [ENTRY_W-1:0] ram_wdata;
   logic [ADDR_W-1:0]  ram_waddr;
 
-  assign ram_wdata = sweeping ? '0 : write_data;
-  assign ram_waddr = sweeping ? sweep_addr[ADDR_W-1:0] : write_idx[ADDR_W-1:0];
+  assign ram_wdata = sweeping ? '0 : ENTRY_W'(write_data_q);
+  assign ram_waddr = sweeping ? sweep_addr[ADDR_W-1:0] : write_idx_q[ADDR_W-1:0];
 
   for (genvar g = 0; g < NGROUP; g++) begin : g_group
     localparam int LSB = group_lsb(g);
@@ -184,36 +229,36 @@ module isz_pool #(
         .WIDTH(WIDTH)
     ) u_ram (
         .clk  (clk),
-        .re   (read_any),
-        .raddr(read_idx[ADDR_W-1:0]),
+        .re   (read_q),
+        .raddr(read_idx_q[ADDR_W-1:0]),
         .rdata(ram_rdata[LSB+:WIDTH]),
-        .we   (sweeping || (write_any && write_mask[g])),
+        .we   (sweeping || (write_q && write_mask_q[g])),
         .waddr(ram_waddr),
         .wdata(ram_wdata[LSB+:WIDTH])
     );
   end
 
   // Bypass a write to the entry read in the same cycle
-  logic                read_valid_q;
-  logic [PORT_W-1:0]   read_port_q;
-  logic [NGROUP-1:0]   bypass_mask_q;
-  logic [ENTRY_W-1:0]  bypass_data_q;
-  logic [ENTRY_W-1:0]  merged;
+  logic               rsp_valid_q;
+  logic [PORT_W-1:0]  rsp_port_q;
+  logic [NGROUP-1:0]  bypass_mask_q;
+  logic [ENTRY_W-1:0] bypass_data_q;
+  logic [ENTRY_W-1:0] merged;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q  <= 1'b0;
-      read_port_q   <= '0;
+      rsp_valid_q   <= 1'b0;
+      rsp_port_q    <= '0;
       bypass_mask_q <= '0;
     end else begin
-      read_valid_q  <= read_any;
-      read_port_q   <= read_port;
-      bypass_mask_q <= (read_any && write_any && (read_idx == write_idx)) ? write_mask : '0;
+      rsp_valid_q   <= read_q;
+      rsp_port_q    <= read_port_q;
+      bypass_mask_q <= (read_q && write_q && (read_idx_q == write_idx_q)) ? write_mask_q : '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    bypass_data_q <= write_data;
+    bypass_data_q <= ENTRY_W'(write_data_q);
   end
 
   always_comb begin
@@ -225,29 +270,11 @@ module isz_pool #(
     end
   end
 
-  // Register the response
-  logic               rsp_valid_q;
-  logic [PORT_W-1:0]  rsp_port_q;
-  T                   rsp_data_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
-      rsp_port_q  <= '0;
-    end else begin
-      rsp_valid_q <= read_valid_q;
-      rsp_port_q  <= read_port_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rsp_data_q <= T'(merged);
-  end
-
+  // Send the response to the port that read
   always_comb begin
     for (int p = 0; p < NPORT; p++) begin
       rsp_valid[p] = rsp_valid_q && (rsp_port_q == PORT_W'(p));
-      rsp_rdata[p] = rsp_data_q;
+      rsp_rdata[p] = T'(merged);
     end
   end
 
