@@ -145,12 +145,10 @@ synth:
 	@failed=0; for top in $(SYNTH_TOPS); do bash syn/synth.sh $$top || failed=$$((failed + 1)); done; \
 	echo "synth: $(words $(SYNTH_TOPS)) builds, $$failed failed"; exit $$((failed != 0))
 
-# Layouts of the units at 256 connections, each a top module with its file list in syn/ or rtl/.
-# The receive processor and the transaction sublayer are left out. Each is about 56,000
-# cells at 256 connections, over the 40,000 that a layout takes here, and has no smaller build.
+# Layouts of the units at 256 connections, each a top module with its file list in syn/ or rtl/
 PNR_TOPS ?= isz_timer_wheel_c256 isz_timer_wheel_order isz_rate_port isz_regs_c256 isz_rue \
 	isz_loss_c256 isz_desc_pool_c256 isz_itt_pool_c256 isz_ttt_pool_c256 \
-	isz_tx_sched_c256 isz_ctx_store_c256
+	isz_tx_sched_c256 isz_rx_proc_c256 isz_txn_c256 isz_ctx_store_c256
 
 pnr:
 	@failed=0; for top in $(PNR_TOPS); do bash syn/pnr.sh $$top || failed=$$((failed + 1)); done; \

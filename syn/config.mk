@@ -46,15 +46,48 @@ ifneq ($(filter $(SYNTH_TOP),isz_rate_port isz_regs_c256),)
 export CORE_UTILIZATION = 15
 endif
 
+# Size loss recovery for its 5,498 pins, which need a perimeter 1.3 times that at 40 %
+ifneq ($(filter $(SYNTH_TOP),isz_loss_c256),)
+export CORE_UTILIZATION = 20
+endif
+
 # Spread the ITT and TTT pools, whose 46 and 60 RAM macros and wide response
 # buses overflow the horizontal tracks between the macros at 40 %
 ifneq ($(filter $(SYNTH_TOP),isz_itt_pool_c256 isz_ttt_pool_c256),)
 export CORE_UTILIZATION = 20
 endif
 export PLACE_DENSITY = 0.60
+
+# Place the macros of the receive processor and the context store in one level of
+# clusters. With two levels the annealer finds no legal shape for the clusters of small
+# RAMs (MPL-0040).
+ifneq ($(filter $(SYNTH_TOP),isz_rx_proc_c256 isz_ctx_store_c256),)
+export RTLMP_MAX_LEVEL = 1
+endif
+
+# Keep the context store's 495 macros 8 um apart, because the power grid cannot fill the
+# slivers that a 2 um halo leaves between them (PDN-0179)
+ifneq ($(filter $(SYNTH_TOP),isz_ctx_store_c256),)
+export MACRO_PLACE_HALO = 4 4
+endif
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
 export SKIP_LAST_GASP = 0
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))pnr_hold.tcl
+
+# Let detailed placement move a cell up to 200 um. Cells that global placement leaves in
+# the channels between RAM macros, and the hold buffers of inputs that reach flops near
+# the macros, find no free site within the default 27 um.
+export PLACE_REACH = 200 200
+export DETAIL_PLACEMENT_ARGS = -max_displacement {$(PLACE_REACH)}
+
+# Build the clock tree of the larger units from smaller buffers spaced 30 um apart. The
+# default tree of BUFx24 drives long leaf wires and puts 430 to 800 ps of latency on the
+# flops at WC, which every input path then has to match with hold buffers.
+ifneq ($(filter $(SYNTH_TOP),isz_loss_c256 isz_itt_pool_c256 isz_ttt_pool_c256 isz_desc_pool_c256 \
+	isz_tx_sched_c256 isz_ctx_store_c256 isz_rx_proc_c256 isz_txn_c256),)
+export CTS_BUF_LIST = BUFx4_ASAP7_75t_R BUFx8_ASAP7_75t_R BUFx12f_ASAP7_75t_R
+export CTS_BUF_DISTANCE = 30
+endif

@@ -44,6 +44,7 @@ fi
 
 # Gather the figures and fail on any missing or failed condition
 awk -v top="$top" -v drc="$drc" '
+	/^check: parasitics extracted/ { extracted = 1 }
 	/^check: cells / { cells = $3 }
 	/^check: macros / { macros = $3 }
 	/^check: unrouted / { unrouted = $3 }
@@ -51,6 +52,7 @@ awk -v top="$top" -v drc="$drc" '
 	/^check: timing / { wns[$3] = $4; tns[$3] = $5; hold[$3] = $6 }
 	END {
 		failed = 0
+		if (!extracted) { print "pnr: " top ": no extracted parasitics"; failed = 1 }
 		if (cells == "" || macros == "") { print "pnr: " top ": cell count missing"; failed = 1 }
 		if (unrouted == "") { print "pnr: " top ": routing check missing"; failed = 1 }
 		else if (unrouted > 0) { print "pnr: " top ": " unrouted " nets not routed"; failed = 1 }

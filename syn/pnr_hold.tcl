@@ -8,3 +8,13 @@ rename repair_timing_helper repair_timing_helper_stock
 proc repair_timing_helper { args } {
   repair_timing_helper_stock -max_buffer_percent 100 {*}$args
 }
+
+# Give the detailed placement of the clock-tree and global-route steps the same reach as
+# the placement step, because hold repair stacks buffers near the flops it delays. The
+# flow erases DETAIL_PLACEMENT_ARGS outside the placement step, so read PLACE_REACH.
+if {[info commands detailed_placement_stock] eq ""} {
+  rename detailed_placement detailed_placement_stock
+  proc detailed_placement { args } {
+    detailed_placement_stock -max_displacement $::env(PLACE_REACH) {*}$args
+  }
+}
